@@ -1,0 +1,57 @@
+module gdv_host_ingress
+  import gdv_pkg::*;
+#(
+  parameter int unsigned HOST = 0
+)
+(
+  input  logic                       clk,
+  input  logic                       rst_n,
+  input  logic                       link_up,
+  input  logic                       hin_awvalid,
+  output logic                       hin_awready,
+  input  logic [HOST_ID_W-1:0]       hin_awid,
+  input  logic [HOST_ADDR_W-1:0]     hin_awaddr,
+  input  logic [AXI_LEN_W-1:0]       hin_awlen,
+  input  logic [AXI_SIZE_W-1:0]      hin_awsize,
+  input  logic [AXI_BURST_W-1:0]     hin_awburst,
+  input  logic [HOST_USER_W-1:0]     hin_awuser,
+  input  logic                       hin_wvalid,
+  output logic                       hin_wready,
+  input  logic [HOST_DATA_W-1:0]     hin_wdata,
+  input  logic [HOST_STRB_W-1:0]     hin_wstrb,
+  input  logic                       hin_wlast,
+  output logic                       hin_bvalid,
+  input  logic                       hin_bready,
+  output logic [HOST_ID_W-1:0]       hin_bid,
+  output logic [AXI_RESP_W-1:0]      hin_bresp,
+  input  logic                       hin_arvalid,
+  output logic                       hin_arready,
+  input  logic [HOST_ID_W-1:0]       hin_arid,
+  input  logic [HOST_ADDR_W-1:0]     hin_araddr,
+  input  logic [AXI_LEN_W-1:0]       hin_arlen,
+  input  logic [AXI_SIZE_W-1:0]      hin_arsize,
+  input  logic [AXI_BURST_W-1:0]     hin_arburst,
+  input  logic [HOST_USER_W-1:0]     hin_aruser,
+  input  win_cfg_t [NUM_WINDOWS-1:0] regs_ingress_win_cfg,
+  output logic [NUM_WINDOWS-1:0]     ingress_regs_win_busy,
+  output logic                       ingress_tracker_seg_valid,
+  output seg_t                       ingress_tracker_seg,
+  input  logic                       tracker_ingress_seg_ready,
+  output logic                       ingress_sched_row_valid,
+  output wrow_t                      ingress_sched_row,
+  input  logic                       sched_ingress_row_ready,
+  output logic                       ingress_route_rd_alloc_valid,
+  output rd_alloc_t                  ingress_route_rd_alloc,
+  input  logic                       route_ingress_rd_credit,
+  input  logic                       tracker_ingress_win_dec_valid,
+  input  logic [WIN_W-1:0]           tracker_ingress_win_dec_window,
+  input  logic                       route_ingress_win_dec_valid,
+  input  logic [WIN_W-1:0]           route_ingress_win_dec_window,
+  output fault_rec_t                 ingress_regs_fault_head,
+  output logic [FAULT_COUNT_W-1:0]   ingress_regs_fault_count,
+  output logic                       ingress_regs_fault_push,
+  output logic                       ingress_regs_fault_drop,
+  input  logic                       regs_ingress_fault_pop
+);
+
+endmodule

@@ -1,0 +1,42 @@
+module gdv_mem_sched
+  import gdv_pkg::*;
+(
+  input  logic                                   clk,
+  input  logic                                   rst_n,
+  input  logic [NUM_HOSTS-1:0]                   host_link_up,
+  input  logic [NUM_HOSTS-1:0]                   ingress_sched_row_valid,
+  input  wrow_t [NUM_HOSTS-1:0]                  ingress_sched_row,
+  output logic [NUM_HOSTS-1:0]                   sched_ingress_row_ready,
+  input  logic                                   tracker_sched_aw_valid,
+  input  aw_seg_t                                tracker_sched_aw,
+  output logic [NUM_HOSTS-1:0]                   sched_tracker_aw_afull,
+  input  logic                                   tracker_sched_ar_valid,
+  input  ar_seg_t                                tracker_sched_ar,
+  output logic [NUM_HOSTS-1:0]                   sched_tracker_ar_afull,
+  output logic                                   sched_tracker_drop_valid,
+  output logic [WR_TRK_W-1:0]                    sched_tracker_drop_tracker,
+  input  logic [NUM_HOSTS-1:0]                   tracker_sched_drop_retire,
+  input  logic [NUM_HOSTS-1:0][DRR_WEIGHT_W-1:0] regs_sched_weight,
+  output logic                                   mem_awvalid,
+  input  logic                                   mem_awready,
+  output logic [MEM_ID_W-1:0]                    mem_awid,
+  output logic [MEM_ADDR_W-1:0]                  mem_awaddr,
+  output logic [AXI_LEN_W-1:0]                   mem_awlen,
+  output logic [AXI_SIZE_W-1:0]                  mem_awsize,
+  output logic [AXI_BURST_W-1:0]                 mem_awburst,
+  output logic                                   mem_awuser,
+  output logic                                   mem_wvalid,
+  input  logic                                   mem_wready,
+  output logic [MEM_DATA_W-1:0]                  mem_wdata,
+  output logic [MEM_STRB_W-1:0]                  mem_wstrb,
+  output logic                                   mem_wlast,
+  output logic                                   mem_arvalid,
+  input  logic                                   mem_arready,
+  output logic [MEM_ID_W-1:0]                    mem_arid,
+  output logic [MEM_ADDR_W-1:0]                  mem_araddr,
+  output logic [AXI_LEN_W-1:0]                   mem_arlen,
+  output logic [AXI_SIZE_W-1:0]                  mem_arsize,
+  output logic [AXI_BURST_W-1:0]                 mem_arburst
+);
+
+endmodule

@@ -1,0 +1,40 @@
+module gdv_resp_route
+  import gdv_pkg::*;
+(
+  input  logic                                  clk,
+  input  logic                                  rst_n,
+  input  logic [NUM_HOSTS-1:0]                  host_link_up,
+  input  logic                                  mem_bvalid,
+  output logic                                  mem_bready,
+  input  logic [MEM_ID_W-1:0]                   mem_bid,
+  input  logic [AXI_RESP_W-1:0]                 mem_bresp,
+  input  logic                                  mem_rvalid,
+  output logic                                  mem_rready,
+  input  logic [MEM_ID_W-1:0]                   mem_rid,
+  input  logic [MEM_DATA_W-1:0]                 mem_rdata,
+  input  logic [AXI_RESP_W-1:0]                 mem_rresp,
+  input  logic                                  mem_rlast,
+  output logic                                  route_tracker_b_valid,
+  output mem_b_t                                route_tracker_b,
+  input  logic [NUM_HOSTS-1:0]                  ingress_route_rd_alloc_valid,
+  input  rd_alloc_t [NUM_HOSTS-1:0]             ingress_route_rd_alloc,
+  output logic [NUM_HOSTS-1:0]                  route_ingress_rd_credit,
+  input  logic                                  tracker_route_rd_alloc_valid,
+  input  rd_trk_alloc_t                         tracker_route_rd_alloc,
+  output logic [NUM_HOSTS-1:0]                  route_tracker_rd_free_valid,
+  output logic [NUM_HOSTS-1:0][RD_TRK_W-1:0]    route_tracker_rd_free_tracker,
+  output logic [NUM_HOSTS-1:0]                  route_ingress_win_dec_valid,
+  output logic [NUM_HOSTS-1:0][WIN_W-1:0]       route_ingress_win_dec_window,
+  input  logic [NUM_HOSTS-1:0]                  regs_route_rsp_valid,
+  input  reg_rsp_t [NUM_HOSTS-1:0]              regs_route_rsp,
+  input  logic [NUM_HOSTS-1:0]                  flush_route_rsp_valid,
+  input  reg_rsp_t [NUM_HOSTS-1:0]              flush_route_rsp,
+  output logic [NUM_HOSTS-1:0]                  hin_rvalid,
+  input  logic [NUM_HOSTS-1:0]                  hin_rready,
+  output logic [NUM_HOSTS-1:0][HOST_ID_W-1:0]   hin_rid,
+  output logic [NUM_HOSTS-1:0][HOST_DATA_W-1:0] hin_rdata,
+  output logic [NUM_HOSTS-1:0][AXI_RESP_W-1:0]  hin_rresp,
+  output logic [NUM_HOSTS-1:0]                  hin_rlast
+);
+
+endmodule

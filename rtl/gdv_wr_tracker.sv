@@ -1,0 +1,41 @@
+module gdv_wr_tracker
+  import gdv_pkg::*;
+(
+  input  logic                                                 clk,
+  input  logic                                                 rst_n,
+  input  logic [NUM_HOSTS-1:0]                                 host_link_up,
+  input  logic [NUM_HOSTS-1:0]                                 ingress_tracker_seg_valid,
+  input  seg_t [NUM_HOSTS-1:0]                                 ingress_tracker_seg,
+  output logic [NUM_HOSTS-1:0]                                 tracker_ingress_seg_ready,
+  output logic                                                 tracker_sched_aw_valid,
+  output aw_seg_t                                              tracker_sched_aw,
+  input  logic [NUM_HOSTS-1:0]                                 sched_tracker_aw_afull,
+  output logic                                                 tracker_sched_ar_valid,
+  output ar_seg_t                                              tracker_sched_ar,
+  input  logic [NUM_HOSTS-1:0]                                 sched_tracker_ar_afull,
+  input  logic                                                 sched_tracker_drop_valid,
+  input  logic [WR_TRK_W-1:0]                                  sched_tracker_drop_tracker,
+  output logic [NUM_HOSTS-1:0]                                 tracker_sched_drop_retire,
+  input  logic                                                 route_tracker_b_valid,
+  input  mem_b_t                                               route_tracker_b,
+  output logic                                                 tracker_route_rd_alloc_valid,
+  output rd_trk_alloc_t                                        tracker_route_rd_alloc,
+  input  logic [NUM_HOSTS-1:0]                                 route_tracker_rd_free_valid,
+  input  logic [NUM_HOSTS-1:0][RD_TRK_W-1:0]                   route_tracker_rd_free_tracker,
+  output logic [NUM_HOSTS-1:0]                                 tracker_ingress_win_dec_valid,
+  output logic [NUM_HOSTS-1:0][WIN_W-1:0]                      tracker_ingress_win_dec_window,
+  output logic                                                 tracker_flush_op_valid,
+  output flush_op_t                                            tracker_flush_op,
+  output logic [NUM_HOSTS-1:0][NUM_GROUPS-1:0][NUM_EPOCHS-1:0] tracker_flush_epoch_busy,
+  output logic [NUM_HOSTS-1:0][NUM_GROUPS-1:0][NUM_EPOCHS-1:0] tracker_flush_epoch_err,
+  output logic [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                 tracker_flush_grp_err_set,
+  input  logic [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                 flush_tracker_epoch_free,
+  output logic                                                 tracker_regs_op_valid,
+  output reg_op_t                                              tracker_regs_op,
+  input  logic [NUM_HOSTS-1:0]                                 regs_tracker_op_afull,
+  output logic [NUM_HOSTS-1:0][WR_SEQ_W-1:0]                   tracker_regs_retire_seq,
+  output logic [NUM_HOSTS-1:0]                                 tracker_regs_mem_err,
+  output logic [NUM_HOSTS-1:0]                                 tracker_regs_err_count
+);
+
+endmodule
