@@ -1,0 +1,1 @@
+gdv_regs.sv

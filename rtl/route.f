@@ -1,0 +1,1 @@
+gdv_resp_route.sv

@@ -1,0 +1,1 @@
+gdv_mem_sched.sv

@@ -1,0 +1,1 @@
+gdv_wr_tracker.sv
