@@ -1,0 +1,7 @@
+-F ingress.f
+-F tracker.f
+-F flush.f
+-F sched.f
+-F route.f
+-F regs.f
+-F outbound.f
