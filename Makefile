@@ -1,0 +1,58 @@
+include tools/tools.mk
+
+RTL_LIST := rtl/gdv.f
+CHECKER_LIST := dv/checkers/checkers.f
+BUILD := build
+RESULTS := $(BUILD)/results
+VERILATOR ?= verilator
+SLANG ?= slang
+JOBS ?= $(shell nproc)
+
+UNIT_TESTS := wr_tracker flush mem_sched
+UNIT_SEEDS := 1 2 3
+
+.PHONY: all lint elab test unit-test top-test model clean
+
+all: lint elab test
+
+# lint: both shipped builds, full size and the small size used by the proofs
+lint:
+	$(VERILATOR) --lint-only -Wall -F $(RTL_LIST) --top-module gdv_top
+	$(VERILATOR) --lint-only -Wall -DGDV_SMALL -F $(RTL_LIST) --top-module gdv_top
+	$(SLANG) -q -F $(RTL_LIST) --top gdv_top
+	$(SLANG) -q -DGDV_SMALL -F $(RTL_LIST) --top gdv_top
+
+elab:
+	$(ELAB_CMD)
+
+# unit testbenches, then the top-level suite; every test leaves one line in $(RESULTS)
+test:
+	@rm -rf $(RESULTS)
+	@mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory unit-test top-test; status=$$?; \
+	  cat $(RESULTS)/*.txt 2>/dev/null | awk -f dv/summary.awk; \
+	  summary=$$?; [ $$status -eq 0 ] && [ $$summary -eq 0 ]
+
+unit-test: $(addprefix $(RESULTS)/unit_,$(addsuffix .txt,$(UNIT_TESTS)))
+
+$(RESULTS)/unit_%.txt:
+	@mkdir -p $(RESULTS) $(BUILD)/unit/$*
+	@$(SIM_VERILATE) --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
+	  -F $(RTL_LIST) -F $(CHECKER_LIST) -F dv/unit/$*/files.f --top-module tb_gdv_$* \
+	  -j $(JOBS) -Mdir $(BUILD)/unit/$* -o tb > $(BUILD)/unit/$*/build.log 2>&1 \
+	  || { echo "FAIL unit_$* build: see $(BUILD)/unit/$*/build.log" > $@; exit 0; }
+	@for seed in $(UNIT_SEEDS); do \
+	  if timeout 300 $(BUILD)/unit/$*/tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+	    > $(BUILD)/unit/$*/seed$$seed.log 2>&1 && tail -n 1 $(BUILD)/unit/$*/seed$$seed.log | grep -q '^TEST PASSED'; \
+	  then echo "PASS unit_$* seed=$$seed"; \
+	  else echo "FAIL unit_$* seed=$$seed: $$(tail -n 1 $(BUILD)/unit/$*/seed$$seed.log)"; fi; \
+	done > $@
+	@cat $@
+
+-include dv/dv.mk
+
+model:
+	$(MAKE) -C dv/murphi
+
+clean:
+	rm -rf $(BUILD)
