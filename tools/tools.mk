@@ -1,0 +1,9 @@
+# commands of the team's simulator, synthesis and equivalence tools; the rest of the flow names none of them
+
+# simulator: verilator-compatible build of c++ harnesses, and sv testbenches
+SIM_VERILATE ?= poppy verilate
+SIM_VERSION = poppy --version
+
+# elaboration check: no latch, loop, undriven or multiply driven net
+ELAB_CMD = gatesyn lint --top gdv_top --rules chip --no-latches -F rtl/gdv.f
+ELAB_VERSION = gatesyn --version
