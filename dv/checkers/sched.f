@@ -1,0 +1,2 @@
+gdv_mem_sched_chk.sv
+gdv_wbuf_chk.sv

@@ -1,0 +1,1 @@
+tb_gdv_mem_sched.sv

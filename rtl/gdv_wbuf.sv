@@ -1,0 +1,323 @@
+module gdv_wbuf
+  import gdv_pkg::*;
+#(
+    // Segments issued ahead of memory W keep their rows in the host rings. A deeper queue lets a
+    // heavy host's ring fill with issued rows, which skews the shares when memory W backs up.
+    parameter int unsigned WQ_DEPTH = 4
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic  [ NUM_HOSTS-1:0]                   ingress_sched_row_valid,
+    input  wrow_t [ NUM_HOSTS-1:0]                   ingress_sched_row,
+    output logic  [ NUM_HOSTS-1:0]                   sched_ingress_row_ready,
+    input  logic  [ NUM_HOSTS-1:0][DRR_WEIGHT_W-1:0] regs_sched_weight,
+    output logic  [ NUM_HOSTS-1:0]                   wbuf_sched_burst_ready,
+    output logic  [ NUM_HOSTS-1:0]                   wbuf_sched_burst_drop,
+    output logic                                     wbuf_sched_wq_full,
+    input  logic                                     sched_wbuf_issue_valid,
+    input  logic  [    HOST_W-1:0]                   sched_wbuf_issue_host,
+    input  logic  [ SEG_ROW_W-1:0]                   sched_wbuf_issue_rows,
+    input  logic                                     sched_wbuf_issue_burst_last,
+    input  logic                                     sched_wbuf_drop_valid,
+    input  logic  [    HOST_W-1:0]                   sched_wbuf_drop_host,
+    input  logic  [ SEG_ROW_W-1:0]                   sched_wbuf_drop_rows,
+    input  logic                                     sched_wbuf_drop_burst_last,
+    output logic                                     mem_wvalid,
+    input  logic                                     mem_wready,
+    output logic  [MEM_DATA_W-1:0]                   mem_wdata,
+    output logic  [MEM_STRB_W-1:0]                   mem_wstrb,
+    output logic                                     mem_wlast
+);
+
+  localparam int unsigned RING_PTR_W = $clog2(WBUF_ROWS_PER_HOST);
+  localparam int unsigned RING_COUNT_W = RING_PTR_W + 1;
+  localparam int unsigned ROW_COUNT_W = SEG_ROW_W + 1;
+  localparam int unsigned RAM_W = MEM_DATA_W + MEM_STRB_W;
+  localparam int unsigned BURST_COUNT_W = $clog2(WBUF_ROWS_PER_HOST + 1);
+
+  typedef struct packed {
+    logic [HOST_W-1:0]     host;
+    logic [RING_PTR_W-1:0] base;
+    logic [SEG_ROW_W-1:0]  rows;
+  } wq_entry_t;
+
+  typedef struct packed {
+    logic [MEM_DATA_W-1:0] data;
+    logic [MEM_STRB_W-1:0] strb;
+    logic                  last;
+  } wbeat_t;
+
+  logic                                                 active_q;
+  logic      [         NUM_HOSTS-1:0]                   row_request;
+  logic      [         NUM_HOSTS-1:0]                   row_grant;
+  logic      [         NUM_HOSTS-1:0]                   ring_space;
+  wrow_t                                                row_write;
+  logic      [        WBUF_ROW_W-1:0]                   row_write_addr;
+  logic      [         NUM_HOSTS-1:0][  RING_PTR_W-1:0] ring_wr_ptr_q;
+  logic      [         NUM_HOSTS-1:0][  RING_PTR_W-1:0] ring_alloc_ptr_q;
+  logic      [         NUM_HOSTS-1:0][RING_COUNT_W-1:0] ring_used_q;
+  logic      [         NUM_HOSTS-1:0][RING_COUNT_W-1:0] ring_unread_q;
+  logic      [         NUM_HOSTS-1:0][RING_COUNT_W-1:0] ring_dropped_q;
+  logic      [         NUM_HOSTS-1:0][RING_COUNT_W-1:0] ring_dropped_next;
+  logic      [         NUM_HOSTS-1:0][RING_COUNT_W-1:0] ring_release;
+  logic      [         NUM_HOSTS-1:0]                   issue_hit;
+  logic      [         NUM_HOSTS-1:0]                   drop_hit;
+  logic      [         NUM_HOSTS-1:0]                   read_hit;
+  logic      [         NUM_HOSTS-1:0]                   burst_push;
+  logic      [         NUM_HOSTS-1:0]                   burst_pop;
+  logic      [         NUM_HOSTS-1:0]                   burst_empty;
+  logic      [         NUM_HOSTS-1:0]                   burst_drop_flag;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [         NUM_HOSTS-1:0]                   burst_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [       ROW_COUNT_W-1:0]                   issue_row_count;
+  logic      [       ROW_COUNT_W-1:0]                   drop_row_count;
+
+  logic                                                 wq_push;
+  wq_entry_t                                            wq_push_entry;
+  wq_entry_t                                            wq_head;
+  logic                                                 wq_empty;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                 wq_afull;
+  logic      [$clog2(WQ_DEPTH+1)-1:0]                   wq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                 wq_pop;
+  logic      [         SEG_ROW_W-1:0]                   read_row_q;
+  logic                                                 read_go;
+  logic                                                 read_last;
+  logic      [        WBUF_ROW_W-1:0]                   read_addr;
+  logic                                                 read_pending_q;
+  logic                                                 read_pending_last_q;
+  logic      [             RAM_W-1:0]                   ram_rd_data;
+  logic      [                   1:0]                   w_occupancy;
+  logic                                                 w_pop;
+  wbeat_t                                               w_ram_beat;
+  wbeat_t                                               w_out_q;
+  logic                                                 w_out_valid_q;
+  wbeat_t                                               w_skid_q;
+  logic                                                 w_skid_valid_q;
+
+  // ready stays low through reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // write port arbitration
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      ring_space[h] = (ring_used_q[h] != RING_COUNT_W'(WBUF_ROWS_PER_HOST));
+    end
+  end
+
+  assign row_request = ingress_sched_row_valid & ring_space & {NUM_HOSTS{active_q}};
+
+  gdv_wbuf_arb #(
+      .N       (NUM_HOSTS),
+      .WEIGHT_W(DRR_WEIGHT_W)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(row_request),
+      .weight (regs_sched_weight),
+      .grant  (row_grant)
+  );
+
+  assign sched_ingress_row_ready = row_grant;
+
+  always_comb begin
+    row_write      = '0;
+    row_write_addr = '0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      row_write = row_write | (ingress_sched_row[h] & {$bits(wrow_t) {row_grant[h]}});
+      row_write_addr = row_write_addr | ({HOST_W'(h), ring_wr_ptr_q[h]} & {WBUF_ROW_W{row_grant[h]}});
+    end
+  end
+
+  // issue, drop and read per host
+  assign issue_row_count = ROW_COUNT_W'(sched_wbuf_issue_rows) + 1'b1;
+  assign drop_row_count  = ROW_COUNT_W'(sched_wbuf_drop_rows) + 1'b1;
+
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      issue_hit[h] = sched_wbuf_issue_valid && (sched_wbuf_issue_host == HOST_W'(h));
+      drop_hit[h] = sched_wbuf_drop_valid && (sched_wbuf_drop_host == HOST_W'(h));
+      read_hit[h] = read_go && (wq_head.host == HOST_W'(h));
+      burst_push[h] = row_grant[h] && ingress_sched_row[h].burst_last;
+      burst_pop[h]  = (issue_hit[h] && sched_wbuf_issue_burst_last)
+                   || (drop_hit[h] && sched_wbuf_drop_burst_last);
+    end
+  end
+
+  // Dropped rows go back to the ring only once every row issued before them has been read,
+  // because the write pointer would otherwise wrap onto rows still waiting for memory W.
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      ring_dropped_next[h] = ring_dropped_q[h] + (drop_hit[h] ? RING_COUNT_W'(drop_row_count) : '0);
+      ring_release[h] = (ring_unread_q[h] == '0) ? ring_dropped_next[h] : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_wr_ptr_q    <= '0;
+      ring_alloc_ptr_q <= '0;
+      ring_used_q      <= '0;
+      ring_unread_q    <= '0;
+      ring_dropped_q   <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (row_grant[h]) begin
+          ring_wr_ptr_q[h] <= ring_wr_ptr_q[h] + 1'b1;
+        end
+        if (issue_hit[h]) begin
+          ring_alloc_ptr_q[h] <= ring_alloc_ptr_q[h] + RING_PTR_W'(issue_row_count);
+        end else if (drop_hit[h]) begin
+          ring_alloc_ptr_q[h] <= ring_alloc_ptr_q[h] + RING_PTR_W'(drop_row_count);
+        end
+        if (row_grant[h] || read_hit[h] || (ring_release[h] != '0)) begin
+          ring_used_q[h] <= ring_used_q[h] + RING_COUNT_W'(row_grant[h])
+                          - RING_COUNT_W'(read_hit[h]) - ring_release[h];
+        end
+        if (issue_hit[h] || read_hit[h]) begin
+          ring_unread_q[h] <= ring_unread_q[h]
+                            + (issue_hit[h] ? RING_COUNT_W'(issue_row_count) : '0)
+                            - RING_COUNT_W'(read_hit[h]);
+        end
+        if (drop_hit[h] || (ring_release[h] != '0)) begin
+          ring_dropped_q[h] <= (ring_release[h] != '0) ? '0 : ring_dropped_next[h];
+        end
+      end
+    end
+  end
+
+  // complete bursts per host, with their drop flag
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_burst
+    // unused, the ring bounds the entries
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [BURST_COUNT_W-1:0] burst_count;
+    logic                     burst_afull;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    gdv_fifo #(
+        .WIDTH(1),
+        .DEPTH(WBUF_ROWS_PER_HOST)
+    ) u_burst (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .push     (burst_push[h]),
+        .push_data(ingress_sched_row[h].drop),
+        .pop      (burst_pop[h]),
+        .head_data(burst_drop_flag[h]),
+        .empty    (burst_empty[h]),
+        .full     (burst_full[h]),
+        .afull    (burst_afull),
+        .count    (burst_count)
+    );
+  end
+
+  assign wbuf_sched_burst_ready = ~burst_empty;
+  assign wbuf_sched_burst_drop = burst_drop_flag;
+
+  // w queue in aw order
+  assign wq_push = sched_wbuf_issue_valid;
+  assign wq_push_entry = '{
+          host: sched_wbuf_issue_host,
+          base: ring_alloc_ptr_q[sched_wbuf_issue_host],
+          rows: sched_wbuf_issue_rows
+      };
+
+  gdv_fifo #(
+      .WIDTH($bits(wq_entry_t)),
+      .DEPTH(WQ_DEPTH)
+  ) u_wq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (wq_push),
+      .push_data(wq_push_entry),
+      .pop      (wq_pop),
+      .head_data(wq_head),
+      .empty    (wq_empty),
+      .full     (wbuf_sched_wq_full),
+      .afull    (wq_afull),
+      .count    (wq_count)
+  );
+
+  // row reads, at most two rows ahead of memory W
+  assign w_pop       = w_out_valid_q && mem_wready;
+  assign w_occupancy = 2'(w_out_valid_q) + 2'(w_skid_valid_q) + 2'(read_pending_q);
+  assign read_go     = !wq_empty && ((w_occupancy < 2'd2) || ((w_occupancy == 2'd2) && w_pop));
+  assign read_last   = (read_row_q == wq_head.rows);
+  assign read_addr   = {wq_head.host, wq_head.base + RING_PTR_W'(read_row_q)};
+  assign wq_pop      = read_go && read_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_row_q          <= '0;
+      read_pending_q      <= 1'b0;
+      read_pending_last_q <= 1'b0;
+    end else begin
+      if (read_go) begin
+        read_row_q          <= read_last ? '0 : read_row_q + 1'b1;
+        read_pending_last_q <= read_last;
+      end
+      read_pending_q <= read_go;
+    end
+  end
+
+  gdv_ram_1r1w #(
+      .WIDTH(RAM_W),
+      .DEPTH(WBUF_ROWS)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (row_grant != '0),
+      .wr_addr(row_write_addr),
+      .wr_data({row_write.data, row_write.strb}),
+      .rd_en  (read_go),
+      .rd_addr(read_addr),
+      .rd_data(ram_rd_data)
+  );
+
+  assign w_ram_beat = '{
+          data: ram_rd_data[RAM_W-1:MEM_STRB_W],
+          strb: ram_rd_data[MEM_STRB_W-1:0],
+          last: read_pending_last_q
+      };
+
+  // output register and skid entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_out_valid_q  <= 1'b0;
+      w_skid_valid_q <= 1'b0;
+    end else begin
+      if (!w_out_valid_q || w_pop) begin
+        w_out_valid_q  <= w_skid_valid_q || read_pending_q;
+        w_skid_valid_q <= 1'b0;
+      end else if (read_pending_q) begin
+        w_skid_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!w_out_valid_q || w_pop) begin
+      w_out_q <= w_skid_valid_q ? w_skid_q : w_ram_beat;
+    end
+    if (read_pending_q && w_out_valid_q && !w_pop) begin
+      w_skid_q <= w_ram_beat;
+    end
+  end
+
+  assign mem_wvalid = w_out_valid_q;
+  assign mem_wdata  = w_out_q.data;
+  assign mem_wstrb  = w_out_q.strb;
+  assign mem_wlast  = w_out_q.last;
+
+endmodule
