@@ -43,9 +43,9 @@ $(RESULTS)/unit_%.txt:
 	  || { echo "FAIL unit_$* build: see $(BUILD)/unit/$*/build.log" > $@; exit 0; }
 	@for seed in $(UNIT_SEEDS); do \
 	  if timeout 300 $(BUILD)/unit/$*/tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-	    > $(BUILD)/unit/$*/seed$$seed.log 2>&1 && tail -n 1 $(BUILD)/unit/$*/seed$$seed.log | grep -q '^TEST PASSED'; \
+	    > $(BUILD)/unit/$*/seed$$seed.log 2>&1 && grep '^TEST' $(BUILD)/unit/$*/seed$$seed.log | tail -n 1 | grep -q '^TEST PASSED'; \
 	  then echo "PASS unit_$* seed=$$seed"; \
-	  else echo "FAIL unit_$* seed=$$seed: $$(tail -n 1 $(BUILD)/unit/$*/seed$$seed.log)"; fi; \
+	  else echo "FAIL unit_$* seed=$$seed: $$(grep -E '^TEST|Error|Assert' $(BUILD)/unit/$*/seed$$seed.log | tail -n 1)"; fi; \
 	done > $@
 	@cat $@
 
