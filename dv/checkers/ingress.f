@@ -1,0 +1,1 @@
+gdv_host_ingress_chk.sv

@@ -1,0 +1,211 @@
+module gdv_host_ingress_chk
+  import gdv_pkg::*;
+  import gdv_ingress_pkg::*;
+(
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          link_served,
+    input logic                                          hin_awready,
+    input logic                                          hin_wvalid,
+    input logic                                          hin_wready,
+    input logic                                          hin_wlast,
+    input logic                                          hin_bvalid,
+    input logic                                          hin_bready,
+    input logic     [    HOST_ID_W-1:0]                  hin_bid,
+    input logic     [   AXI_RESP_W-1:0]                  hin_bresp,
+    input logic                                          hin_arvalid,
+    input logic                                          hin_arready,
+    input logic                                          ingress_tracker_seg_valid,
+    input seg_t                                          ingress_tracker_seg,
+    input logic                                          tracker_ingress_seg_ready,
+    input logic                                          ingress_sched_row_valid,
+    input wrow_t                                         ingress_sched_row,
+    input logic                                          sched_ingress_row_ready,
+    input logic                                          ingress_route_rd_alloc_valid,
+    input logic                                          route_ingress_rd_credit,
+    input logic                                          tracker_ingress_win_dec_valid,
+    input logic     [        WIN_W-1:0]                  tracker_ingress_win_dec_window,
+    input logic                                          route_ingress_win_dec_valid,
+    input logic     [        WIN_W-1:0]                  route_ingress_win_dec_window,
+    input logic     [FAULT_COUNT_W-1:0]                  ingress_regs_fault_count,
+    input logic                                          ingress_regs_fault_push,
+    input logic                                          ingress_regs_fault_drop,
+    input logic                                          regs_ingress_fault_pop,
+    input logic                                          lookup_stream_push,
+    input logic                                          stream_lookup_full,
+    input logic                                          lookup_wpath_beat_push,
+    input logic                                          wpath_lookup_beat_full,
+    input logic                                          lookup_wpath_row_push,
+    input logic                                          wpath_lookup_row_full,
+    input logic                                          lookup_fault_push,
+    input logic                                          fault_lookup_busy,
+    input win_cfg_t [  NUM_WINDOWS-1:0]                  regs_ingress_win_cfg,
+    input logic                                          lookup_busy_inc,
+    input logic     [        WIN_W-1:0]                  lookup_busy_window,
+    input logic                                          lookup_busy_two,
+    input logic     [  NUM_WINDOWS-1:0][WIN_COUNT_W-1:0] win_count,
+    input logic     [  RD_CREDIT_W-1:0]                  rd_credit,
+    input logic                                          wpath_beat_last,
+    input logic                                          wpath_place,
+    input logic                                          wpath_row_empty,
+    input logic                                          wpath_b_push,
+    input logic                                          wpath_b_full
+);
+
+  localparam int unsigned AR_INFLIGHT_MAX = 3;
+
+  seg_t       seg_fixed;
+  logic [3:0] ar_inflight_q;
+
+  // payload without the stale bit, which may rise while held
+  always_comb begin
+    seg_fixed       = ingress_tracker_seg;
+    seg_fixed.stale = 1'b0;
+  end
+
+  // outputs low in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !hin_awready && !hin_arready && !hin_wready && !hin_bvalid &&
+                   !ingress_tracker_seg_valid && !ingress_sched_row_valid && !ingress_route_rd_alloc_valid);
+
+  // valid held until ready
+  a_seg_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ingress_tracker_seg_valid && !tracker_ingress_seg_ready |=>
+                   ingress_tracker_seg_valid && (seg_fixed == $past(
+      seg_fixed
+  )) && (ingress_tracker_seg.stale || !$past(
+      ingress_tracker_seg.stale
+  )));
+
+  a_row_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ingress_sched_row_valid && !sched_ingress_row_ready |=>
+                   ingress_sched_row_valid && $stable(
+      ingress_sched_row
+  ));
+
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hin_bvalid && !hin_bready |=> hin_bvalid && $stable(
+      hin_bid
+  ) && $stable(
+      hin_bresp
+  ));
+
+  // queues never overflow
+  a_stream_push :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_stream_push |-> !stream_lookup_full);
+
+  a_beat_push :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_wpath_beat_push |-> !wpath_lookup_beat_full);
+
+  a_row_push :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_wpath_row_push |-> !wpath_lookup_row_full);
+
+  a_fault_source :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_fault_push |-> !fault_lookup_busy);
+
+  a_fault_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ingress_regs_fault_count <= FAULT_COUNT_W'(FAULT_DEPTH));
+
+  a_fault_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ingress_regs_fault_drop |-> ingress_regs_fault_push && !regs_ingress_fault_pop &&
+                   (ingress_regs_fault_count == FAULT_COUNT_W'(FAULT_DEPTH)));
+
+  // nothing enters the stream, the window counts or the fault queue while down
+  a_down_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !link_served |-> !lookup_stream_push && !lookup_busy_inc && !ingress_regs_fault_push);
+
+  // a segment is counted only through an enabled window
+  a_busy_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lookup_busy_inc |-> regs_ingress_win_cfg[lookup_busy_window].en);
+
+  // window counts never wrap
+  for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_window
+    int unsigned add;
+    int unsigned sub;
+    assign add = (lookup_busy_inc && (lookup_busy_window == WIN_W'(w))) ? (lookup_busy_two ? 2 : 1) : 0;
+    assign sub = ((tracker_ingress_win_dec_valid && (tracker_ingress_win_dec_window == WIN_W'(w))) ? 1 : 0) +
+        ((route_ingress_win_dec_valid && (route_ingress_win_dec_window == WIN_W'(w))) ? 1 : 0);
+
+    a_win_under :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(win_count[w]) + add >= sub);
+
+    a_win_over :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     int'(win_count[w]) + add - sub < (1 << WIN_COUNT_W));
+  end
+
+  // read credits stay within the slot ring
+  a_credit_over :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   route_ingress_rd_credit |-> (rd_credit < RD_CREDIT_W'(RD_SLOTS)) || (hin_arvalid && hin_arready));
+
+  a_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_credit <= RD_CREDIT_W'(RD_SLOTS));
+
+  // every accepted AR gets exactly one read order entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_inflight_q <= '0;
+    end else begin
+      ar_inflight_q <= ar_inflight_q + 4'(hin_arvalid && hin_arready) - 4'(ingress_route_rd_alloc_valid);
+    end
+  end
+
+  a_ar_inflight :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_inflight_q <= 4'(AR_INFLIGHT_MAX));
+
+  a_alloc_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ingress_route_rd_alloc_valid |-> (ar_inflight_q != '0));
+
+  // w beats follow AxLEN and land on a row entry
+  a_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hin_wvalid && hin_wready |-> (hin_wlast == wpath_beat_last));
+
+  a_b_push :
+  assert property (@(posedge clk) disable iff (!rst_n) wpath_b_push |-> !wpath_b_full);
+
+  a_place_row :
+  assert property (@(posedge clk) disable iff (!rst_n) wpath_place |-> !wpath_row_empty);
+
+  // rows and segments are well formed
+  a_row_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ingress_sched_row_valid && ingress_sched_row.drop |->
+                   ingress_sched_row.burst_last && (ingress_sched_row.strb == '0));
+
+  a_row_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ingress_sched_row_valid && ingress_sched_row.burst_last |-> ingress_sched_row.seg_last);
+
+  a_seg_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ingress_tracker_seg_valid |-> (ingress_tracker_seg.addr[BEAT_LSB-1:0] == '0));
+
+  a_seg_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ingress_tracker_seg_valid &&
+                   ((ingress_tracker_seg.op == SEG_WRITE) || (ingress_tracker_seg.op == SEG_READ)) |->
+                   ({1'b0, ingress_tracker_seg.addr[BLOCK_LSB-1:BEAT_LSB]} +
+                    {1'b0, ingress_tracker_seg.beats}) < 4'd8);
+
+endmodule
+
+bind gdv_host_ingress gdv_host_ingress_chk u_chk (
+    .*,
+    .win_count      (u_win_busy.count_q),
+    .rd_credit      (u_accept.rd_credit_q),
+    .wpath_beat_last(u_wpath.beat_last),
+    .wpath_place    (u_wpath.place),
+    .wpath_row_empty(u_wpath.row_empty),
+    .wpath_b_push   (u_wpath.beat_pop),
+    .wpath_b_full   (u_wpath.b_full)
+);
