@@ -1,0 +1,1110 @@
+Glendive-NTB interface specification
+====================================
+
+Glendive-NTB is a non-transparent bridge that joins four PCIe hosts to one storage-class memory fabric. Each host
+reaches the appliance memory through its own 16 translation windows and learns, through the flush-completion
+protocol, exactly when the writes it has posted are power-fail protected. Firmware programs the bridge over APB and
+reaches host memory through 8 outbound windows per host.
+
+Every host port has two AXI4 interfaces, both connected to that host's PCIe controller. The inbound slave carries the
+host's reads and writes into the bridge, and the outbound master carries flush records, MSI-X messages and firmware
+traffic back to the host. The bridge treats the order of AW handshakes on an inbound slave as PCIe posted order. The
+memory side is one AXI4 master into the appliance fabric. The fabric keeps the order of writes with one ID and returns
+B for a write marked persistent only once that write is protected.
+
+Architecture
+------------
+
+A host request passes a two-stage window lookup in its host's ingress, which translates it, checks its permission and
+splits it at 256-byte boundaries into segments of at most four 64-byte memory beats. All hosts meet at the ordering
+point. It takes each host's requests in acceptance order, gives every write segment a write tracker, counts it in the
+current epoch of its persistence group, and holds a read behind earlier writes of the same host to the same lines.
+Writes and reads are issued to memory by a byte-weighted deficit round robin among hosts. Memory B retires the host's
+oldest write tracker, and the flush unit completes a flush once every persistent write it covers has retired.
+
+.. list-table:: Sizes
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Value
+   * - Hosts
+     - 4
+   * - Inbound windows per host
+     - 16
+   * - Persistence groups per host
+     - 4
+   * - Outbound windows per host
+     - 8
+   * - Write trackers
+     - 256
+   * - Read trackers
+     - 128
+   * - Read order slots per host (RD_SLOTS)
+     - 64
+   * - Scratchpads
+     - 16 of 32 bits, shared by all hosts and APB
+   * - MSI-X vectors per host
+     - 8
+   * - Fault queue
+     - 16 records per host
+
+Every size is a parameter of the package ``gdv_pkg``. The design also builds at 2 hosts, 2 groups and 8 write
+trackers for formal proofs. This manual gives the full-size values.
+
+Clock and reset
+---------------
+
+The block runs on one clock, ``clk``, at 533 MHz, and every port is synchronous to it. The reset ``rst_n`` is
+asynchronous and active low, and its release is synchronized inside the block over two clock edges. The fabric, the
+host controllers and the firmware are reset together with the block, so no response to a transfer from before a reset
+is expected and none is given.
+
+While ``rst_n`` is low, and until the synchronized release reaches the logic, every VALID and READY output of the block
+is low and ``apb_pready`` is low. No port therefore accepts a transfer while the logic behind it is in reset. A
+transfer that a master presents in the first cycle after ``rst_n`` rises waits until the port raises READY, and then
+completes normally. After a reset every register holds its reset value, all queues are empty and all windows are
+disabled.
+
+Each host also has a link status, ``host_link_up[h]``, synchronous to ``clk``. A link-down affects only that host and
+is described in `Link down`_.
+
+Ports
+-----
+
+Clock, reset and link
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 10 55
+
+   * - Signal
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock for every port
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``host_link_up``
+     - in
+     - 4
+     - Bit h is high while the PCIe link of host h is up
+
+Host inbound slave
+~~~~~~~~~~~~~~~~~~
+
+Every signal is an array of four, indexed by host. The prefix is ``hin_``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 10 55
+
+   * - Signal
+     - Direction
+     - Width
+     - Meaning
+   * - ``awvalid``, ``awready``
+     - in, out
+     - 1
+     - Write address handshake
+   * - ``awid``
+     - in
+     - 8
+     - Write ID, returned on ``bid``
+   * - ``awaddr``
+     - in
+     - 64
+     - Host address of the first byte
+   * - ``awlen``, ``awsize``, ``awburst``
+     - in
+     - 8, 3, 2
+     - Burst length minus one, beat size, burst type
+   * - ``awuser``
+     - in
+     - 3
+     - BAR number that the host address falls in
+   * - ``wvalid``, ``wready``
+     - in, out
+     - 1
+     - Write data handshake
+   * - ``wdata``, ``wstrb``, ``wlast``
+     - in
+     - 256, 32, 1
+     - Write data, byte strobes, last beat
+   * - ``bvalid``, ``bready``
+     - out, in
+     - 1
+     - Write response handshake
+   * - ``bid``, ``bresp``
+     - out
+     - 8, 2
+     - Write ID and response
+   * - ``arvalid``, ``arready``
+     - in, out
+     - 1
+     - Read address handshake
+   * - ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``aruser``
+     - in
+     - 8, 64, 8, 3, 2, 3
+     - As for the write address channel
+   * - ``rvalid``, ``rready``
+     - out, in
+     - 1
+     - Read data handshake
+   * - ``rid``, ``rdata``, ``rresp``, ``rlast``
+     - out
+     - 8, 256, 2, 1
+     - Read ID, data, response and last beat
+
+Host outbound master
+~~~~~~~~~~~~~~~~~~~~
+
+Every signal is an array of four, indexed by host. The prefix is ``hout_``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 10 55
+
+   * - Signal
+     - Direction
+     - Width
+     - Meaning
+   * - ``awvalid``, ``awready``
+     - out, in
+     - 1
+     - Write address handshake
+   * - ``awid``
+     - out
+     - 9
+     - 0x100 for a flush record, 0x101 for an MSI-X message, the firmware ID with bit 8 clear for firmware traffic
+   * - ``awaddr``, ``awlen``, ``awsize``, ``awburst``
+     - out
+     - 64, 8, 3, 2
+     - Host address and burst
+   * - ``wvalid``, ``wready``, ``wdata``, ``wstrb``, ``wlast``
+     - out, in, out, out, out
+     - 1, 1, 256, 32, 1
+     - Write data channel
+   * - ``bvalid``, ``bready``, ``bid``, ``bresp``
+     - in, out, in, in
+     - 1, 1, 9, 2
+     - Write response channel
+   * - ``arvalid``, ``arready``, ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``
+     - out, in, out, out, out, out, out
+     - 1, 1, 9, 64, 8, 3, 2
+     - Read address channel, used by firmware reads only
+   * - ``rvalid``, ``rready``, ``rid``, ``rdata``, ``rresp``, ``rlast``
+     - in, out, in, in, in, in
+     - 1, 1, 9, 256, 2, 1
+     - Read data channel
+
+Memory master
+~~~~~~~~~~~~~
+
+The prefix is ``mem_``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 10 55
+
+   * - Signal
+     - Direction
+     - Width
+     - Meaning
+   * - ``awvalid``, ``awready``
+     - out, in
+     - 1
+     - Write address handshake
+   * - ``awid``
+     - out
+     - 7
+     - Host number of the write
+   * - ``awaddr``, ``awlen``, ``awsize``, ``awburst``
+     - out
+     - 52, 8, 3, 2
+     - Memory address (64-byte aligned), beats minus one (0 to 3), size 6, INCR
+   * - ``awuser``
+     - out
+     - 1
+     - Persistent write. B must not return until the write is protected.
+   * - ``wvalid``, ``wready``, ``wdata``, ``wstrb``, ``wlast``
+     - out, in, out, out, out
+     - 1, 1, 512, 64, 1
+     - Write data channel
+   * - ``bvalid``, ``bready``, ``bid``, ``bresp``
+     - in, out, in, in
+     - 1, 1, 7, 2
+     - Write response channel. ``bready`` is held high.
+   * - ``arvalid``, ``arready``
+     - out, in
+     - 1
+     - Read address handshake
+   * - ``arid``
+     - out
+     - 7
+     - Read tracker index (0 to 127)
+   * - ``araddr``, ``arlen``, ``arsize``, ``arburst``
+     - out
+     - 52, 8, 3, 2
+     - As for the write address channel
+   * - ``rvalid``, ``rready``, ``rid``, ``rdata``, ``rresp``, ``rlast``
+     - in, out, in, in, in, in
+     - 1, 1, 7, 512, 2, 1
+     - Read data channel. ``rready`` is held high.
+
+Firmware slave
+~~~~~~~~~~~~~~
+
+The prefix is ``fw_``. The channels are those of the host inbound slave without ``awuser`` and ``aruser``, with an
+8-bit ID, a 48-bit address and 256-bit data.
+
+APB
+~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 10 55
+
+   * - Signal
+     - Direction
+     - Width
+     - Meaning
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``apb_paddr``
+     - in
+     - 16
+     - Byte address in the management file
+   * - ``apb_pwdata``, ``apb_pstrb``
+     - in
+     - 32, 4
+     - Write data and strobes
+   * - ``apb_pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``apb_pready``
+     - out
+     - 1
+     - High in every access phase once the block is out of reset
+   * - ``apb_prdata``, ``apb_pslverr``
+     - out
+     - 32, 1
+     - Read data and error
+
+AXI subset
+~~~~~~~~~~
+
+No port carries AxLOCK, AxCACHE, AxPROT, AxQOS, AxREGION, WUSER, BUSER or RUSER. Exclusive accesses do not exist, so
+EXOKAY is never returned. The other AXI4 handshake and ordering rules hold on every port, during link-down included.
+
+.. list-table:: ID and user signals
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Port
+     - Use
+   * - Host inbound slave
+     - AxUSER is the BAR number. B returns in AW order with ``bid`` equal to ``awid``. R returns in AXI order per ID,
+       and the order between IDs is free.
+   * - Host outbound master
+     - IDs 0x100 (records) and 0x101 (messages) for traffic of the bridge, and the firmware ID for firmware traffic.
+   * - Memory master
+     - AWID is the host number, so each host's writes stay in order. ARID is the read tracker, so reads may return out
+       of order. AWUSER is the persistent bit.
+   * - Firmware slave
+     - Responses keep AXI order per ID.
+
+Host inbound access
+-------------------
+
+Supported bursts
+~~~~~~~~~~~~~~~~
+
+A host burst must be INCR with AxSIZE 5 (32 bytes), at most 256 bytes long ((AxLEN+1) x 32), and must not cross a
+4 KiB boundary. The boundary check uses the beat addresses, starting from AxADDR with bits [4:0] cleared. WLAST must be
+asserted on beat AxLEN, and the bridge counts beats by AxLEN. A start address that is not 32-byte aligned is accepted,
+the first beat then covers the whole aligned 32 bytes, and the bytes written are those set in WSTRB. Every other burst
+is refused with a fault (`Faults`_).
+
+BAR 0 holds the host register file. Every other BAR number is looked up in the host's windows.
+
+Register access
+~~~~~~~~~~~~~~~
+
+An access with AxUSER 0 is a register access at offset AxADDR[11:0], and the higher address bits are ignored. It must
+be a single beat (AxLEN 0) of an INCR burst with AxSIZE 5, the offset must be 4-byte aligned and must name a register
+of the host register file. A write must also set all four strobes of its 32-bit lane. Anything else is refused with
+cause 4 (register), even where the burst itself is also unsupported.
+
+The register occupies lane AxADDR[4:2] of the beat. A write takes its data from that lane, and a read returns the
+value in that lane with every other lane zero. A write to a read-only register is ignored and a read of a write-only
+register returns 0, both with OKAY.
+
+A register write gets its B once its W beat has been accepted. The register read returns on R with OKAY.
+
+Window lookup and translation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Window w of host h is programmed over APB (`Management file (APB)`_). Its SIZE gives the window size as log2 bytes,
+and mask is the set of address bits below SIZE. The window matches an access when:
+
+- the window is enabled;
+- its BAR attribute equals AxUSER;
+- ``(AxADDR[63:12] & ~mask) == (BASE[63:12] & ~mask)``.
+
+When several windows match, the lowest index wins. The memory address is
+``(XLAT & ~mask) | (AxADDR & mask)``, 52 bits wide, where the low 12 bits always come from AxADDR. Only the start
+address is looked up, and a burst never leaves the 4 KiB page of its start.
+
+An access that matches no window is refused with cause 1 (miss). A write through a window without the write
+permission, or a read through a window without the read permission, is refused with cause 2 (permission). The
+enable is sampled once, at lookup, and a burst that passed its lookup completes with that window's translation,
+attributes and group even if the window is disabled meanwhile. The lookup ends at most two cycles after the address
+handshake.
+
+Writes
+~~~~~~
+
+A write that hits a window gets its B with OKAY once its last W beat has been accepted (posted semantics). It is
+split at 256-byte boundaries of the memory address into at most two segments. Each segment is one memory burst that
+covers the 64-byte lines from its first beat to its last, with the strobes of the bytes that the host wrote and zero
+strobes elsewhere. AWUSER carries the window's persistent attribute. Every segment of host h appears on the memory
+port with AWID h and in the order of acceptance on the host slave, so writes of one host are never reordered, lost or
+duplicated. A segment is issued only after the last W beat of its host burst has been accepted, so a write never
+reaches memory in part.
+
+The host slave accepts one W beat per cycle with no bubble between bursts.
+
+Reads
+~~~~~
+
+A read that hits a window is split like a write. Each segment is one memory burst with ARID equal to the read tracker
+that serves it. The host receives AxLEN+1 beats of 32 bytes from the aligned beat addresses. A beat whose memory beat
+had an error carries the fabric's response (SLVERR or DECERR). Reads with one ID return in order, and reads with
+different IDs may return in any order.
+
+A host may have at most RD_SLOTS reads outstanding, counted from the AR handshake to the last R beat, and register,
+FLUSH_SYNC and refused reads included. ARREADY stays low while the host is at that limit.
+
+Faults
+~~~~~~
+
+A refused access never reaches memory or a register. A refused write has every W beat accepted and dropped, and gets
+one B with SLVERR after its last beat, in AW order with the other writes. A refused read returns AxLEN+1 beats with
+SLVERR and zero data, in AXI order for its ID. Each refused access pushes one fault record into the host's fault
+queue when the lookup ends, or, for a register write refused for its strobes, once its W beat has been accepted.
+When the queue is full the record is dropped, and FAULT_OVF is set.
+
+The cause is checked in this order, and the first that applies is recorded:
+
+.. list-table:: Fault causes
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Cause
+     - Condition
+   * - 4
+     - register
+     - AxUSER 0 and the access breaks a rule of `Register access`_
+   * - 3
+     - burst
+     - AxUSER not 0 and the burst is not supported
+   * - 1
+     - miss
+     - No enabled window matches
+   * - 2
+     - permission
+     - The first matching window lacks the permission
+
+The fault record has four 32-bit words and is read through FAULT_HEAD0 to FAULT_HEAD3.
+
+.. list-table:: Fault record
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 31:0
+     - AxADDR[31:0]
+   * - 1
+     - 31:0
+     - AxADDR[63:32]
+   * - 2
+     - 7:0
+     - AxID
+   * - 2
+     - 15:8
+     - AxLEN
+   * - 2
+     - 18:16
+     - AxUSER (BAR)
+   * - 2
+     - 19
+     - 1 for a write, 0 for a read
+   * - 2
+     - 23:20
+     - Cause
+   * - 2
+     - 26:24
+     - AxSIZE
+   * - 2
+     - 29:28
+     - AxBURST
+   * - 3
+     - 31:0
+     - Zero
+
+Bits not listed read 0.
+
+Host register file
+------------------
+
+Every host has its own register file at BAR 0. Registers are 32 bits wide. Offsets not listed are refused with a
+register fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 9 14 45
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x47440100
+     - Block identifier
+   * - 0x004
+     - HOST_INFO
+     - RO
+     - host number
+     - [1:0] host number
+   * - 0x010
+     - FLUSH_REQ
+     - WO
+     - none
+     - [15:0] tag, [17:16] group
+   * - 0x020 + 4g
+     - FLUSH_SYNC[g]
+     - RO
+     - none
+     - Held read of group g. [15:0] sequence, [23:16] status
+   * - 0x100 + 0x20g
+     - GRP_RECORD_LO[g]
+     - RW
+     - 0
+     - [31:4] record address bits 31:4. Bits 3:0 read 0 and ignore writes.
+   * - 0x104 + 0x20g
+     - GRP_RECORD_HI[g]
+     - RW
+     - 0
+     - Record address bits 63:32
+   * - 0x108 + 0x20g
+     - GRP_COALESCE[g]
+     - RW
+     - 0
+     - [15:0] coalescing time in cycles
+   * - 0x10C + 0x20g
+     - GRP_ERR[g]
+     - W1C
+     - 0
+     - [0] sticky persistent write error
+   * - 0x110 + 0x20g
+     - GRP_SEQ[g]
+     - RO
+     - 0
+     - [15:0] last assigned sequence, [31:16] last completed sequence
+   * - 0x200
+     - MEM_ERR
+     - W1C
+     - 0
+     - [0] sticky error on a non-persistent write
+   * - 0x300
+     - DB
+     - RO
+     - 0
+     - Doorbell bits. Bits [8s+7:8s] are rung by host s.
+   * - 0x304
+     - DB_CLR
+     - WO
+     - none
+     - Clears every DB bit written 1
+   * - 0x308
+     - DB_MASK
+     - RO
+     - 0xFFFFFFFF
+     - 1 masks the DB bit from the doorbell vector
+   * - 0x30C
+     - DB_MASK_SET
+     - WO
+     - none
+     - Sets every DB_MASK bit written 1
+   * - 0x310
+     - DB_MASK_CLR
+     - WO
+     - none
+     - Clears every DB_MASK bit written 1
+   * - 0x320 + 4p
+     - DB_SET[p]
+     - WO
+     - none
+     - [7:0] bits to set in DB[8h+7:8h] of host p, where h is the writing host
+   * - 0x400 + 4i
+     - SPAD[i]
+     - RW
+     - 0
+     - Scratchpad i (0 to 15), shared by all hosts and APB
+   * - 0x500 + 4k
+     - FAULT_HEAD[k]
+     - RO
+     - 0
+     - Word k (0 to 3) of the oldest fault record, 0 when the queue is empty
+   * - 0x510
+     - FAULT_POP
+     - WO
+     - none
+     - Any write removes the oldest record, and has no effect on an empty queue
+   * - 0x514
+     - FAULT_COUNT
+     - RO
+     - 0
+     - [4:0] records in the queue (0 to 16)
+   * - 0x518
+     - FAULT_OVF
+     - W1C
+     - 0
+     - [0] a fault record was dropped
+   * - 0x800 + 16v
+     - MSIX_ADDR_LO[v]
+     - RW
+     - 0
+     - [31:2] message address bits 31:2. Bits 1:0 read 0 and ignore writes.
+   * - 0x804 + 16v
+     - MSIX_ADDR_HI[v]
+     - RW
+     - 0
+     - Message address bits 63:32
+   * - 0x808 + 16v
+     - MSIX_DATA[v]
+     - RW
+     - 0
+     - Message data
+   * - 0x80C + 16v
+     - MSIX_CTRL[v]
+     - RW
+     - 1
+     - [0] vector mask
+   * - 0x900
+     - MSIX_PBA
+     - RO
+     - 0
+     - [7:0] pending bit of each vector
+
+Bits not listed read 0 and ignore writes. The group index g runs from 0 to 3, the peer p from 0 to 3 and the vector v
+from 0 to 7.
+
+Register ordering
+~~~~~~~~~~~~~~~~~
+
+Register operations travel in the host's stream with its reads and writes. A write that another host can see (a
+DB_SET, including one to the writing host, or a SPAD write) takes effect only once every memory write that the host
+issued before it has retired on the memory port, so a peer woken by a doorbell reads the new data. Later register
+operations of the same host wait behind it, while its memory traffic continues. A register read returns a value that
+includes the effect of every earlier register write of the same host, and that was current at some cycle between that
+point and the R handshake.
+
+Writes of GRP_RECORD, GRP_COALESCE and GRP_ERR travel in stream order with the host's flushes and never wait for
+earlier memory writes. A flush requested after such a write sees its effect.
+
+Flush protocol
+--------------
+
+Epochs and sequence numbers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each group of a host has a current epoch. A write through a persistent window counts in the current epoch of the
+window's group from its acceptance until its memory B. A write through a window without the persistent attribute never
+counts in an epoch, so a flush speaks for persistent windows only.
+
+A FLUSH_REQ write or a FLUSH_SYNC read of group g closes the current epoch of g, takes the group's next sequence
+number and becomes a pending flush of g. The epoch it closes holds exactly the persistent writes of group g that the
+host's stream accepted after the previous flush of g and before this one. The stream order is the order of the AW and
+AR handshakes on the host slave, with the AW first when both are in one cycle.
+
+Sequence numbers are 16 bits and kept per host and group. The first flush after reset gets 1, and the count wraps from
+0xFFFF to 0x0000. GRP_SEQ shows the last sequence assigned and the last completed, both 0 before the first flush.
+
+Completion and status
+~~~~~~~~~~~~~~~~~~~~~
+
+A group's flushes complete in sequence order. The oldest pending flush completes once every write of its epoch has
+received its memory B, so a flush of an empty epoch completes as soon as it is the oldest. Its status is error (2) if
+the epoch's error bit or GRP_ERR is set at that moment, and success (1) otherwise. A success status for sequence n
+therefore means that every persistent write that the host sent to the group before flush n is in the fabric's
+protected image.
+
+The epoch's error bit is set by a persistent write of that epoch that receives SLVERR or DECERR on memory B, or that
+is dropped at a link-down. The same events set GRP_ERR. An error on a non-persistent write sets MEM_ERR instead.
+
+Flush records and coalescing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A completed FLUSH_REQ joins the group's open batch. The first completion opens a batch and starts its timer with the
+value of GRP_COALESCE. When the timer expires, the batch closes and one record of its last flush is written to the
+group's record address, followed by the group's MSI-X message (vector g). A completion whose status differs from the
+open batch's closes that batch first and then opens its own. With GRP_COALESCE 0, every completion gets its own record.
+Completions of FLUSH_SYNC never join a batch and never close one.
+
+The record is one 16-byte write on the host outbound master with AWID 0x100, AxLEN 0, AxSIZE 5 and INCR. The address
+is GRP_RECORD as held when the record is sent, the data sits in lane AxADDR[4] and the 16 strobes of that lane are
+set. The record's AW always precedes the AW of its message.
+
+.. list-table:: Flush record
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 15:0
+     - Tag of the batch's last flush
+   * - 0
+     - 23:16
+     - Group
+   * - 0
+     - 31:24
+     - Status: 1 success, 2 error
+   * - 1
+     - 15:0
+     - Sequence of the batch's last flush
+   * - 1
+     - 31:16
+     - Zero
+   * - 2
+     - 31:0
+     - Host number
+   * - 3
+     - 31:0
+     - Zero
+
+Records of one group are sent in sequence order, and the records of different groups may be sent in any order. A
+record's status is the status of every flush that it covers.
+
+FLUSH_SYNC
+~~~~~~~~~~
+
+A FLUSH_SYNC read is a flush that answers on R instead of writing a record. It returns when it completes, with its own
+sequence number in bits [15:0] and its status in bits [23:16]. A held FLUSH_SYNC delays later reads with the same ID
+only. Later writes of the host continue and count in the next epoch.
+
+Clearing GRP_ERR
+~~~~~~~~~~~~~~~~
+
+Writing 1 to GRP_ERR[0] records a clear with the group's next sequence number s. The clear is applied just before the
+first flush with a sequence of s or later completes, or at once if no flush of the group is pending. Flushes requested
+before the clear therefore still report error. An error that arrives after the clear was recorded and before it is
+applied sets an error-after-clear bit of the group, and applying the clear loads GRP_ERR from that bit instead of
+clearing it. A clear recorded while another is pending replaces it and resets the error-after-clear bit, so flushes
+between the two report error. The clear never touches the error bit of an epoch, so a write lost in the epoch that the next flush covers
+still makes that flush report error. GRP_ERR reads the sticky bit as it stands, before any pending clear.
+
+MSI-X
+-----
+
+Vectors 0 to 3 serve the groups, 4 the doorbell and 5 the fault queue, and 6 and 7 are unused. A message is one
+32-bit write of MSIX_DATA to the MSIX_ADDR of the vector on the host outbound master, with AWID 0x101, AxLEN 0, AxSIZE
+5, INCR, the data in lane ADDR[4:2] and the four strobes of that lane set.
+
+The vector's mask, address and data are read when the message is granted on the outbound master. If the vector is
+masked then, the message is not sent and the vector's PBA bit is set instead. When a vector with its PBA bit set is
+unmasked, the pending message is sent and the PBA bit cleared. B responses to records and messages are ignored.
+
+.. list-table:: Message sources
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Vector
+     - Event
+   * - 0 to 3
+     - A flush record of that group has been sent
+   * - 4
+     - A DB bit that is not masked becomes set, or a set DB bit is unmasked
+   * - 5
+     - The fault queue goes from empty to not empty
+
+Events of one vector that occur before its message is granted may be merged into one message.
+
+Doorbells and scratchpads
+-------------------------
+
+Each host owns a 32-bit DB register. Host s rings host p by writing DB_SET[p], which sets bits [8s+7:8s] of DB in host
+p from the written byte. Host p clears its own bits with DB_CLR and controls its doorbell vector with DB_MASK_SET and
+DB_MASK_CLR. The set and clear pairs mean that no agent ever needs a read-modify-write of shared state.
+
+The 16 scratchpads are shared by all hosts and by APB. A host reaches them at BAR 0 offset 0x400, firmware at APB
+offset 0x0100.
+
+Outbound access
+---------------
+
+Firmware reaches host memory through 32 outbound windows, 8 per host. Outbound window (h, w) matches a firmware access
+when it is enabled and ``(AxADDR[47:12] & ~mask) == (BASE[47:12] & ~mask)``, and the lowest index 8h+w wins. The access
+is forwarded on host h's outbound master with the address ``(XLAT & ~mask) | (AxADDR & mask)``, the firmware's AxLEN,
+AxSIZE and AxBURST, and the firmware ID with bit 8 clear. The host's responses, data and RLAST are returned to the
+firmware unchanged, with the firmware ID.
+
+A firmware burst must be INCR with AxSIZE 5 and must not cross a 4 KiB boundary. An unsupported burst, or an access that
+matches no window, is not forwarded. A write gets its W beats accepted and one B with SLVERR, and a read gets AxLEN+1
+beats with SLVERR and zero data. OUT_MISS is set, and if it was clear, OUT_MISS_ADDR records AxADDR.
+
+A response with SLVERR or DECERR from the host (on B or any R beat) is returned to the firmware, and the window is
+disabled by clearing its OUT_EN bit and setting its OUT_FAULT bit. Bursts with one firmware ID are forwarded to one host
+at a time, so a burst to another host waits until the earlier ones have completed, and responses keep AXI order per ID.
+
+On each host outbound master, records and messages take priority over firmware traffic between bursts.
+
+Management file (APB)
+---------------------
+
+The management file is an APB4 slave with zero wait states. A write must set all four bits of ``apb_pstrb``. An
+address that is not 4-byte aligned or names no register, and a write with other strobes, get PSLVERR and have no
+effect. A write to a read-only register is ignored without error, and a write-only register reads as 0.
+
+.. list-table:: Global registers
+   :header-rows: 1
+   :widths: 18 18 9 12 43
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x47440100
+     - Block identifier
+   * - 0x0004
+     - LINK_STATUS
+     - RO
+     - 0
+     - [3:0] ``host_link_up`` as currently sampled
+   * - 0x0010 + 4h
+     - DRR_WEIGHT[h]
+     - RW
+     - 1
+     - [3:0] memory scheduling weight of host h. 0 acts as 1.
+   * - 0x0020
+     - OUT_MISS
+     - W1C
+     - 0
+     - [0] a firmware access was refused
+   * - 0x0024
+     - OUT_MISS_ADDR_LO
+     - RO
+     - 0
+     - Address bits 31:0 of the first refused firmware access since OUT_MISS was cleared
+   * - 0x0028
+     - OUT_MISS_ADDR_HI
+     - RO
+     - 0
+     - [15:0] address bits 47:32 of the same access
+   * - 0x0100 + 4i
+     - SPAD[i]
+     - RW
+     - 0
+     - Scratchpad i (0 to 15)
+
+.. list-table:: Inbound windows of host h, at 0x1000 + 0x400h
+   :header-rows: 1
+   :widths: 18 18 9 12 43
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000 + 0x20w
+     - WIN_BASE_LO[w]
+     - RW
+     - 0
+     - [31:12] host address bits 31:12
+   * - 0x004 + 0x20w
+     - WIN_BASE_HI[w]
+     - RW
+     - 0
+     - Host address bits 63:32
+   * - 0x008 + 0x20w
+     - WIN_SIZE[w]
+     - RW
+     - 12
+     - [5:0] log2 of the window size in bytes, 12 to 52
+   * - 0x00C + 0x20w
+     - WIN_XLAT_LO[w]
+     - RW
+     - 0
+     - [31:12] memory address bits 31:12
+   * - 0x010 + 0x20w
+     - WIN_XLAT_HI[w]
+     - RW
+     - 0
+     - [19:0] memory address bits 51:32
+   * - 0x014 + 0x20w
+     - WIN_ATTR[w]
+     - RW
+     - 0
+     - [0] read, [1] write, [2] persistent, [5:4] group, [10:8] BAR
+   * - 0x200
+     - WIN_EN
+     - RO
+     - 0
+     - [15:0] window enables
+   * - 0x204
+     - WIN_SET_EN
+     - WO
+     - none
+     - Enables every window written 1
+   * - 0x208
+     - WIN_CLR_EN
+     - WO
+     - none
+     - Disables every window written 1
+   * - 0x20C
+     - WIN_BUSY
+     - RO
+     - 0
+     - [15:0] bit w is set while window w has requests in flight
+   * - 0x210
+     - FAULT_CNT
+     - RO
+     - 0
+     - Faults of host h, saturating at 0xFFFFFFFF
+   * - 0x214
+     - FAULT_DROP_CNT
+     - RO
+     - 0
+     - Fault records of host h dropped on a full queue, saturating
+   * - 0x218
+     - MEM_ERR_CNT
+     - RO
+     - 0
+     - Memory B errors on writes of host h, saturating
+
+.. list-table:: Outbound windows, window (h, w) at 0x2000 + 0x20(8h+w), control of host h at 0x2400 + 0x10h
+   :header-rows: 1
+   :widths: 18 18 9 12 43
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x2000 + 0x20n
+     - OUT_BASE_LO[n]
+     - RW
+     - 0
+     - [31:12] firmware address bits 31:12
+   * - 0x2004 + 0x20n
+     - OUT_BASE_HI[n]
+     - RW
+     - 0
+     - [15:0] firmware address bits 47:32
+   * - 0x2008 + 0x20n
+     - OUT_SIZE[n]
+     - RW
+     - 12
+     - [5:0] log2 of the window size in bytes, 12 to 48
+   * - 0x200C + 0x20n
+     - OUT_XLAT_LO[n]
+     - RW
+     - 0
+     - [31:12] host address bits 31:12
+   * - 0x2010 + 0x20n
+     - OUT_XLAT_HI[n]
+     - RW
+     - 0
+     - Host address bits 63:32
+   * - 0x2400 + 0x10h
+     - OUT_EN[h]
+     - RO
+     - 0
+     - [7:0] enables of the windows of host h
+   * - 0x2404 + 0x10h
+     - OUT_SET_EN[h]
+     - WO
+     - none
+     - Enables every window written 1
+   * - 0x2408 + 0x10h
+     - OUT_CLR_EN[h]
+     - WO
+     - none
+     - Disables every window written 1
+   * - 0x240C + 0x10h
+     - OUT_FAULT[h]
+     - W1C
+     - 0
+     - [7:0] window disabled by a host error response
+
+Bits not listed read 0 and ignore writes. In the tables, n = 8h+w.
+
+A write to WIN_BASE, WIN_SIZE, WIN_XLAT or WIN_ATTR of a window that is enabled or busy gets PSLVERR and has no effect,
+and so does a write to OUT_BASE, OUT_SIZE or OUT_XLAT of an outbound window that is enabled. A WIN_SIZE write outside
+12 to 52, or an OUT_SIZE write outside 12 to 48, gets PSLVERR and has no effect. A window whose BAR attribute is 0
+never matches. FAULT_CNT, FAULT_DROP_CNT and MEM_ERR_CNT count an event at most 8 cycles after it occurs.
+
+Window reprogramming
+~~~~~~~~~~~~~~~~~~~~
+
+Firmware writes the window's bit to WIN_CLR_EN and polls WIN_BUSY until the bit clears. It then writes WIN_BASE,
+WIN_SIZE, WIN_XLAT and WIN_ATTR, and finally WIN_SET_EN.
+
+WIN_BUSY counts the segments that passed lookup through the window and have not finished, reads included. A write
+segment finishes at its memory B or its drop at a link-down, and a read segment once its data has been returned to the
+host or discarded. The count is raised in the same cycle that samples the enable, so once the WIN_CLR_EN write has
+completed, any later read of WIN_BUSY shows the bit set while a request that hit the window is unfinished. The bit
+clears at most 8 cycles after the last such segment finishes.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - A read of host h against writes of host h to the same bytes
+     - The read returns every byte of the writes that the stream accepted before it. A write accepted after the read
+       may pass it, so for each byte either value is allowed while the two are in flight together.
+   * - Accesses of different hosts to one address
+     - The order is free. A read returns, for each byte, a value that the byte held at some point between the read's
+       acceptance and its data.
+   * - DB_SET and DB_CLR on one bit in one cycle
+     - Set wins.
+   * - GRP_ERR set by a memory B error and cleared in one cycle
+     - Set wins.
+   * - One scratchpad written by several sources in one cycle
+     - The writes are applied in the order host 0, 1, 2, 3, APB, so the last one wins.
+   * - Window enable changed while requests are looked up
+     - The enable is sampled at lookup, so a request sees the enable as it stood in some cycle from its address
+       handshake to two cycles after it.
+   * - WIN_CLR_EN against a burst in progress
+     - A burst that passed lookup completes with the old translation and is counted in WIN_BUSY until it finishes.
+   * - Fault pushed and popped in one cycle on a full queue
+     - The pop is applied first, so the new record is queued and not dropped.
+   * - Flush request against the B that drains the epoch it closes
+     - The flush completes after that B, whichever of the two reaches the bridge first, and never waits for a write
+       accepted after it.
+   * - Register write behind earlier memory writes
+     - A DB_SET or SPAD write waits until the host's earlier memory writes have retired. Other hosts may see the
+       register change and the memory writes in either order only until then.
+   * - MSI-X unmask in the cycle of a new event of the same vector
+     - One message is sent after both, and the PBA bit ends clear.
+
+Memory errors
+-------------
+
+An error response on memory B (SLVERR or DECERR) is never reported to the host on its own B, which was sent when the
+write was posted. A persistent write sets its epoch's error bit and GRP_ERR, and a non-persistent write sets MEM_ERR.
+Every memory B error of host h also counts in MEM_ERR_CNT. An error on memory R is passed on the affected host beats.
+
+Link down
+---------
+
+A link-down affects host h only. It starts in the first cycle that ``host_link_up[h]`` is sampled low (the fall
+cycle), and ends in the first cycle that it is sampled high again. The port logic keeps running, keeps the AXI
+handshake rules and answers the host instead of ignoring it.
+
+From the fall cycle, every transfer on host h's inbound slave completes with SLVERR and no side effect, and pushes no
+fault record. This covers the remaining W beats of a burst in progress. Reads that were accepted before the fall and
+have not started on R are answered at once with SLVERR beats and zero data in AXI order, and a read already started
+on R finishes with SLVERR beats. A write whose last W beat was accepted before the fall keeps its OKAY B and goes to
+memory. A write whose last W beat was not accepted before the fall is dropped. It never reaches memory, and if it is
+persistent it sets its epoch's error bit and GRP_ERR, so the first flush that covers it reports error even if the new
+driver clears GRP_ERR first.
+
+Pending flushes of host h still complete in order, and their sequence numbers stay used, but they write no record and
+send no message. A held FLUSH_SYNC is answered with SLVERR. Register operations of host h that were accepted before the
+fall and have not yet taken effect are discarded. Records and messages for host h that have not been issued on its
+outbound master are dropped, as are firmware accesses to host h that have not been issued there. Those get SLVERR as described for a refused
+firmware access, without setting OUT_MISS.
+Transfers already issued on the outbound master complete there normally.
+
+In the fall cycle, host h's register file returns to its reset values, except GRP_ERR and the sequence numbers. The
+fault queue is emptied, and DB_MASK and every MSI-X vector become masked. The scratchpads, the windows and the
+management file keep their contents. A peer that rings host h while its link is down sets DB bits, which raise the
+doorbell vector once the new driver unmasks them.
+
+Host h is accepted again from the cycle after ``host_link_up[h]`` rises. A transfer whose handshake falls in the rise
+cycle is still answered as during the link-down.
+
+Limits
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Limit
+     - Behaviour
+   * - Bursts
+     - Host bursts are INCR with 32-byte beats and at most 256 bytes, within one 4 KiB page. Firmware bursts are INCR
+       with 32-byte beats and up to 256 beats, within one 4 KiB page.
+   * - Pending flushes
+     - At most four per group. A fifth flush, or a write to that group, waits at the ordering point until the oldest
+       completes, and the host's later requests wait behind it. Other hosts continue.
+   * - Write trackers
+     - Each write segment holds a tracker from the ordering point to its memory B. A host is always granted 16 and
+       never holds more than 128. A host at its limit waits, and other hosts continue.
+   * - Read trackers
+     - Each read segment holds a tracker until its data has been returned. A host is always granted 8 and never holds
+       more than 64.
+   * - Read order slots
+     - RD_SLOTS per host, counted as described in `Reads`_.
+   * - Ordering point
+     - One segment per cycle over all hosts. Small mixed traffic (64-byte reads and writes together) is limited to half
+       the combined W and R rate.
+
+Performance
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Target
+     - Condition
+     - Required
+   * - Throughput
+     - All four hosts write back-to-back 256-byte bursts, B returns after a uniform 300 to 800 ns
+     - Memory W utilization of at least 92% over 200,000 cycles
+   * - Fairness
+     - Weights 1:1:1:1 and 4:2:1:1, all hosts backlogged
+     - Each host's share of write bytes within 2 points of its weight share over 100,000 cycles
+   * - Isolation
+     - Host 0's memory B responses held for 50 us
+     - The other hosts lose at most 5% of their throughput
+   * - Flush latency
+     - Outbound master idle, GRP_COALESCE 0
+     - The record's AW leaves at most 20 cycles after the last covered memory B
+   * - FLUSH_SYNC latency
+     - As above
+     - R returns at most 12 cycles after the last covered memory B
+
+Memory scheduling is a byte-weighted deficit round robin among hosts with a quantum of 64 bytes times DRR_WEIGHT. A
+host that is backlogged but not ready keeps its deficit.

@@ -1,0 +1,830 @@
+#include <cstdio>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "gdv_model.h"
+
+namespace {
+
+using gdv::Resp;
+using gdv::model::ReferenceModel;
+
+constexpr uint64_t kWindowBase = 0x0000001000000000ull;
+constexpr uint64_t kWindowXlat = 0x0000000000100000ull;
+constexpr uint32_t kAttrGroup1 = 0x1 | 0x2 | 0x4 | (1u << 4) | (2u << 8);
+constexpr uint64_t kRecordAddr = 0x2000;
+constexpr uint64_t kMessageAddr = 0x3000;
+
+// drives one model with handshakes as the harness reports them
+class Driver {
+ public:
+  Driver() {
+    gdv::ResetEvent event;
+    event.cycle = 0;
+    event.asserted = true;
+    model.on_reset(event);
+    event.cycle = 4;
+    event.asserted = false;
+    model.on_reset(event);
+    cycle = 10;
+  }
+
+  void tick(uint64_t cycles = 1) { cycle += cycles; }
+
+  void apb(uint16_t addr, bool write, uint32_t data, bool slverr = false) {
+    gdv::ApbEvent event;
+    event.cycle = cycle;
+    event.addr = addr;
+    event.write = write;
+    event.strb = write ? 0xF : 0;
+    if (write) {
+      event.wdata = data;
+    } else {
+      event.rdata = data;
+    }
+    event.slverr = slverr;
+    model.on_apb(event);
+    tick(2);
+  }
+
+  void link(int host, bool up) {
+    gdv::LinkEvent event;
+    event.cycle = cycle;
+    event.host = host;
+    event.up = up;
+    model.on_link(event);
+  }
+
+  gdv::AddrEvent address(int host, uint32_t id, uint64_t addr, uint8_t len, uint8_t size, uint8_t user,
+                         uint64_t& serial) {
+    gdv::AddrEvent event;
+    event.cycle = cycle;
+    event.host = host;
+    event.serial = serial++;
+    event.id = id;
+    event.addr = addr;
+    event.len = len;
+    event.size = size;
+    event.burst = 1;
+    event.user = user;
+    return event;
+  }
+
+  void host_aw(int host, uint32_t id, uint64_t addr, uint8_t len, uint8_t user = 2) {
+    model.on_host_in_aw(address(host, id, addr, len, 5, user, serial_[host][0]));
+  }
+  void host_ar(int host, uint32_t id, uint64_t addr, uint8_t len, uint8_t user = 2) {
+    model.on_host_in_ar(address(host, id, addr, len, 5, user, serial_[host][1]));
+  }
+  void host_w(int host, const std::vector<uint8_t>& bytes, uint32_t strb, bool last) {
+    gdv::WideWEvent event;
+    event.cycle = cycle;
+    event.host = host;
+    event.serial = serial_[host][2]++;
+    for (size_t byte = 0; byte < 32 && byte < bytes.size(); ++byte) event.data[byte] = bytes[byte];
+    event.strb = strb;
+    event.last = last;
+    model.on_host_in_w(event);
+  }
+  void host_b(int host, uint32_t id, Resp resp = Resp::okay) {
+    gdv::BEvent event;
+    event.cycle = cycle;
+    event.host = host;
+    event.id = id;
+    event.resp = resp;
+    model.on_host_in_b(event);
+  }
+  void host_r(int host, uint32_t id, const std::vector<uint8_t>& bytes, bool last, Resp resp = Resp::okay) {
+    gdv::WideREvent event;
+    event.cycle = cycle;
+    event.host = host;
+    event.id = id;
+    for (size_t byte = 0; byte < 32 && byte < bytes.size(); ++byte) event.data[byte] = bytes[byte];
+    event.resp = resp;
+    event.last = last;
+    model.on_host_in_r(event);
+  }
+
+  // register access through BAR 0, data placed in lane offset[4:2]
+  void reg_write(int host, uint32_t offset, uint32_t value, uint32_t id = 0x40, Resp resp = Resp::okay) {
+    host_aw(host, id, offset, 0, 0);
+    tick();
+    std::vector<uint8_t> bytes(32, 0);
+    const int lane = (offset >> 2) & 7;
+    for (int byte = 0; byte < 4; ++byte) bytes[lane * 4 + byte] = static_cast<uint8_t>(value >> (8 * byte));
+    host_w(host, bytes, 0xFu << (4 * lane), true);
+    tick();
+    host_b(host, id, resp);
+    tick();
+  }
+  void reg_read(int host, uint32_t offset, uint32_t value, uint32_t id = 0x41) {
+    host_ar(host, id, offset, 0, 0);
+    tick(2);
+    std::vector<uint8_t> bytes(32, 0);
+    const int lane = (offset >> 2) & 7;
+    for (int byte = 0; byte < 4; ++byte) bytes[lane * 4 + byte] = static_cast<uint8_t>(value >> (8 * byte));
+    host_r(host, id, bytes, true);
+    tick();
+  }
+
+  void mem_aw(uint32_t id, uint64_t addr, uint8_t len, bool persistent) {
+    model.on_mem_aw(address(-1, id, addr, len, 6, persistent ? 1 : 0, mem_serial_[0]));
+  }
+  void mem_w(const std::vector<uint8_t>& bytes, uint64_t strb, bool last) {
+    gdv::MemWEvent event;
+    event.cycle = cycle;
+    event.serial = mem_serial_[1]++;
+    for (size_t byte = 0; byte < 64 && byte < bytes.size(); ++byte) event.data[byte] = bytes[byte];
+    event.strb = strb;
+    event.last = last;
+    model.on_mem_w(event);
+  }
+  void mem_b(uint32_t id, Resp resp = Resp::okay) {
+    gdv::BEvent event;
+    event.cycle = cycle;
+    event.id = id;
+    event.resp = resp;
+    model.on_mem_b(event);
+  }
+  void mem_ar(uint32_t id, uint64_t addr, uint8_t len) {
+    model.on_mem_ar(address(-1, id, addr, len, 6, 0, mem_serial_[3]));
+  }
+  void mem_r(uint32_t id, const std::vector<uint8_t>& bytes, bool last, Resp resp = Resp::okay) {
+    gdv::MemREvent event;
+    event.cycle = cycle;
+    event.id = id;
+    for (size_t byte = 0; byte < 64 && byte < bytes.size(); ++byte) event.data[byte] = bytes[byte];
+    event.resp = resp;
+    event.last = last;
+    model.on_mem_r(event);
+  }
+
+  void out_aw(int host, uint32_t id, uint64_t addr) {
+    model.on_host_out_aw(address(host, id, addr, 0, 5, 0, out_serial_));
+  }
+  void out_w(int host, const std::vector<uint8_t>& bytes, uint32_t strb) {
+    gdv::WideWEvent event;
+    event.cycle = cycle;
+    event.host = host;
+    for (size_t byte = 0; byte < 32 && byte < bytes.size(); ++byte) event.data[byte] = bytes[byte];
+    event.strb = strb;
+    event.last = true;
+    model.on_host_out_w(event);
+  }
+
+  void out_b(int host, uint32_t id, Resp resp = Resp::okay) {
+    gdv::BEvent event;
+    event.cycle = cycle;
+    event.host = host;
+    event.id = id;
+    event.resp = resp;
+    model.on_host_out_b(event);
+  }
+
+  void fw_aw(uint32_t id, uint64_t addr, uint8_t len) {
+    model.on_fw_aw(address(-1, id, addr, len, 5, 0, fw_serial_));
+  }
+  void fw_w(const std::vector<uint8_t>& bytes, bool last) {
+    gdv::WideWEvent event;
+    event.cycle = cycle;
+    for (size_t byte = 0; byte < 32 && byte < bytes.size(); ++byte) event.data[byte] = bytes[byte];
+    event.strb = 0xFFFFFFFF;
+    event.last = last;
+    model.on_fw_w(event);
+  }
+  void fw_b(uint32_t id, Resp resp) {
+    gdv::BEvent event;
+    event.cycle = cycle;
+    event.id = id;
+    event.resp = resp;
+    model.on_fw_b(event);
+  }
+
+  // a record {group, tag, sequence, status} in lane addr[4]
+  void record(int host, uint64_t addr, int group, uint16_t tag, uint16_t seq, uint8_t status) {
+    out_aw(host, 0x100, addr);
+    tick();
+    std::vector<uint8_t> bytes(32, 0);
+    const int lane = (addr >> 4) & 1;
+    const uint32_t words[4] = {tag | uint32_t(group) << 16 | uint32_t(status) << 24, seq, uint32_t(host), 0};
+    for (int word = 0; word < 4; ++word) {
+      for (int byte = 0; byte < 4; ++byte) bytes[lane * 16 + word * 4 + byte] = uint8_t(words[word] >> (8 * byte));
+    }
+    out_w(host, bytes, 0xFFFFu << (16 * lane));
+    tick();
+  }
+  void message(int host, uint64_t addr, uint32_t data) {
+    out_aw(host, 0x101, addr);
+    tick();
+    std::vector<uint8_t> bytes(32, 0);
+    const int lane = (addr >> 2) & 7;
+    for (int byte = 0; byte < 4; ++byte) bytes[lane * 4 + byte] = uint8_t(data >> (8 * byte));
+    out_w(host, bytes, 0xFu << (4 * lane));
+    tick();
+  }
+
+  void end() { model.on_end(cycle); }
+
+  ReferenceModel model;
+  uint64_t cycle = 0;
+  uint64_t scratch = 0;
+
+ private:
+  uint64_t serial_[gdv::kHosts][3] = {};
+  uint64_t mem_serial_[4] = {};
+  uint64_t out_serial_ = 0;
+  uint64_t fw_serial_ = 0;
+};
+
+std::vector<uint8_t> pattern(int count, uint8_t seed) {
+  std::vector<uint8_t> bytes(count);
+  for (int byte = 0; byte < count; ++byte) bytes[byte] = static_cast<uint8_t>(seed + 7 * byte);
+  return bytes;
+}
+
+std::vector<uint8_t> slice(const std::vector<uint8_t>& bytes, size_t first, size_t count) {
+  return std::vector<uint8_t>(bytes.begin() + first, bytes.begin() + first + count);
+}
+
+// window 0 of host 0: 1 MiB at kWindowBase, translated to kWindowXlat, persistent, group 1, BAR 2
+void map_window(Driver& driver, uint32_t attr = kAttrGroup1) {
+  driver.apb(0x1000, true, static_cast<uint32_t>(kWindowBase));
+  driver.apb(0x1004, true, static_cast<uint32_t>(kWindowBase >> 32));
+  driver.apb(0x1008, true, 20);
+  driver.apb(0x100C, true, static_cast<uint32_t>(kWindowXlat));
+  driver.apb(0x1010, true, 0);
+  driver.apb(0x1014, true, attr);
+  driver.apb(0x1204, true, 1);
+}
+
+// group 1 records to kRecordAddr, vector 1 unmasked
+void setup_group(Driver& driver) {
+  driver.reg_write(0, 0x120, static_cast<uint32_t>(kRecordAddr));
+  driver.reg_write(0, 0x124, 0);
+  driver.reg_write(0, 0x810, static_cast<uint32_t>(kMessageAddr));
+  driver.reg_write(0, 0x814, 0);
+  driver.reg_write(0, 0x818, 0x55);
+  driver.reg_write(0, 0x81C, 0);
+}
+
+// 64 bytes at window offset 0x1040 reach memory 0x101040 as one row
+void write_64(Driver& driver, const std::vector<uint8_t>& data, Resp mem_resp = Resp::okay) {
+  driver.host_aw(0, 3, kWindowBase + 0x1040, 1);
+  driver.tick();
+  driver.host_w(0, slice(data, 0, 32), 0xFFFFFFFF, false);
+  driver.tick();
+  driver.host_w(0, slice(data, 32, 32), 0xFFFFFFFF, true);
+  driver.tick();
+  driver.host_b(0, 3);
+  driver.tick();
+  driver.mem_aw(0, kWindowXlat + 0x1040, 0, true);
+  driver.tick();
+  driver.mem_w(data, ~uint64_t{0}, true);
+  driver.tick(5);
+  driver.mem_b(0, mem_resp);
+  driver.tick();
+}
+
+struct Case {
+  const char* name;
+  bool expect_mismatch;
+  std::function<void(Driver&)> body;
+};
+
+std::vector<Case> cases() {
+  std::vector<Case> list;
+
+  list.push_back({"apb window registers read back", false, [](Driver& d) {
+                    map_window(d);
+                    d.apb(0x1014, false, kAttrGroup1);
+                    d.apb(0x1008, false, 20);
+                    d.apb(0x1200, false, 1);
+                    d.apb(0x0000, false, 0x47440100);
+                    d.apb(0x0010, false, 1);
+                  }});
+  list.push_back({"apb unmapped address needs PSLVERR", true, [](Driver& d) { d.apb(0x3000, false, 0, false); }});
+  list.push_back({"apb window write while enabled needs PSLVERR", true, [](Driver& d) {
+                    map_window(d);
+                    d.apb(0x1000, true, 0x5000, false);
+                  }});
+  list.push_back({"apb window write while enabled with PSLVERR", false, [](Driver& d) {
+                    map_window(d);
+                    d.apb(0x1000, true, 0x5000, true);
+                    d.apb(0x1000, false, static_cast<uint32_t>(kWindowBase));
+                  }});
+
+  list.push_back({"write and read back through a window", false, [](Driver& d) {
+                    map_window(d);
+                    const std::vector<uint8_t> data = pattern(64, 0x10);
+                    write_64(d, data);
+                    d.host_ar(0, 4, kWindowBase + 0x1040, 1);
+                    d.tick(3);
+                    d.mem_ar(9, kWindowXlat + 0x1040, 0);
+                    d.tick(4);
+                    d.mem_r(9, data, true);
+                    d.tick(2);
+                    d.host_r(0, 4, slice(data, 0, 32), false);
+                    d.tick();
+                    d.host_r(0, 4, slice(data, 32, 32), true);
+                    d.tick();
+                    d.end();
+                  }});
+  list.push_back({"read returns stale data", true, [](Driver& d) {
+                    map_window(d);
+                    const std::vector<uint8_t> data = pattern(64, 0x10);
+                    write_64(d, data);
+                    const std::vector<uint8_t> old = pattern(64, 0x99);
+                    d.host_ar(0, 4, kWindowBase + 0x1040, 1);
+                    d.tick(3);
+                    d.mem_ar(9, kWindowXlat + 0x1040, 0);
+                    d.tick(4);
+                    d.mem_r(9, old, true);
+                    d.tick(2);
+                    d.host_r(0, 4, slice(old, 0, 32), false);
+                  }});
+  list.push_back({"read passes an earlier write of its host", true, [](Driver& d) {
+                    map_window(d);
+                    const std::vector<uint8_t> data = pattern(64, 0x10);
+                    d.host_aw(0, 3, kWindowBase + 0x1040, 1);
+                    d.host_ar(0, 4, kWindowBase + 0x1040, 1);
+                    d.tick();
+                    d.host_w(0, slice(data, 0, 32), 0xFFFFFFFF, false);
+                    d.tick();
+                    d.host_w(0, slice(data, 32, 32), 0xFFFFFFFF, true);
+                    d.tick(3);
+                    const std::vector<uint8_t> old = pattern(64, 0x99);
+                    d.mem_ar(9, kWindowXlat + 0x1040, 0);
+                    d.tick(4);
+                    d.mem_r(9, old, true);
+                    d.tick(2);
+                    d.host_r(0, 4, slice(old, 0, 32), false);
+                  }});
+  list.push_back({"later write may pass a read", false, [](Driver& d) {
+                    map_window(d);
+                    const std::vector<uint8_t> data = pattern(64, 0x10);
+                    write_64(d, data);
+                    const std::vector<uint8_t> later = pattern(64, 0x33);
+                    d.host_ar(0, 4, kWindowBase + 0x1040, 1);
+                    d.tick();
+                    write_64(d, later);
+                    d.mem_ar(9, kWindowXlat + 0x1040, 0);
+                    d.tick(4);
+                    d.mem_r(9, later, true);
+                    d.tick(2);
+                    d.host_r(0, 4, slice(later, 0, 32), false);
+                    d.tick();
+                    d.host_r(0, 4, slice(later, 32, 32), true);
+                    d.end();
+                  }});
+  list.push_back({"memory write at the wrong address", true, [](Driver& d) {
+                    map_window(d);
+                    d.host_aw(0, 3, kWindowBase + 0x1040, 1);
+                    d.tick();
+                    d.host_w(0, pattern(32, 1), 0xFFFFFFFF, false);
+                    d.tick();
+                    d.host_w(0, pattern(32, 2), 0xFFFFFFFF, true);
+                    d.tick();
+                    d.mem_aw(0, kWindowXlat + 0x2040, 0, true);
+                  }});
+  list.push_back({"memory write before its last W beat", true, [](Driver& d) {
+                    map_window(d);
+                    d.host_aw(0, 3, kWindowBase + 0x1040, 1);
+                    d.tick();
+                    d.host_w(0, pattern(32, 1), 0xFFFFFFFF, false);
+                    d.tick();
+                    d.mem_aw(0, kWindowXlat + 0x1040, 0, true);
+                  }});
+  list.push_back({"unaligned 256-byte write splits in two", false, [](Driver& d) {
+                    map_window(d);
+                    const std::vector<uint8_t> data = pattern(256, 3);
+                    d.host_aw(0, 1, kWindowBase + 0x10C0, 7);
+                    d.tick();
+                    for (int beat = 0; beat < 8; ++beat) {
+                      d.host_w(0, slice(data, beat * 32, 32), 0xFFFFFFFF, beat == 7);
+                      d.tick();
+                    }
+                    d.host_b(0, 1);
+                    d.mem_aw(0, kWindowXlat + 0x10C0, 0, true);
+                    d.tick();
+                    d.mem_w(slice(data, 0, 64), ~uint64_t{0}, true);
+                    d.mem_aw(0, kWindowXlat + 0x1100, 2, true);
+                    d.tick();
+                    for (int row = 0; row < 3; ++row) {
+                      d.mem_w(slice(data, 64 + row * 64, 64), ~uint64_t{0}, row == 2);
+                      d.tick();
+                    }
+                    d.mem_b(0);
+                    d.mem_b(0);
+                    d.tick();
+                    d.end();
+                  }});
+
+  list.push_back({"flush record and message", false, [](Driver& d) {
+                    map_window(d);
+                    setup_group(d);
+                    write_64(d, pattern(64, 5));
+                    d.reg_write(0, 0x010, (1u << 16) | 0x2A);
+                    d.tick(3);
+                    d.record(0, kRecordAddr, 1, 0x2A, 1, 1);
+                    d.message(0, kMessageAddr, 0x55);
+                    d.reg_read(0, 0x130, 0x00010001);
+                    d.end();
+                  }});
+  list.push_back({"record before the covered write is durable", true, [](Driver& d) {
+                    map_window(d);
+                    setup_group(d);
+                    d.host_aw(0, 3, kWindowBase + 0x1040, 1);
+                    d.tick();
+                    d.host_w(0, pattern(32, 1), 0xFFFFFFFF, false);
+                    d.tick();
+                    d.host_w(0, pattern(32, 2), 0xFFFFFFFF, true);
+                    d.tick();
+                    d.host_b(0, 3);
+                    d.reg_write(0, 0x010, (1u << 16) | 0x2A);
+                    d.tick(3);
+                    d.record(0, kRecordAddr, 1, 0x2A, 1, 1);
+                  }});
+  list.push_back({"record with error status for a clean epoch", true, [](Driver& d) {
+                    map_window(d);
+                    setup_group(d);
+                    write_64(d, pattern(64, 5));
+                    d.reg_write(0, 0x010, (1u << 16) | 0x2A);
+                    d.tick(3);
+                    d.record(0, kRecordAddr, 1, 0x2A, 1, 2);
+                  }});
+  list.push_back({"flush never recorded", true, [](Driver& d) {
+                    map_window(d);
+                    setup_group(d);
+                    d.reg_write(0, 0x010, (1u << 16) | 0x2A);
+                    d.tick(30);
+                    d.end();
+                  }});
+  list.push_back({"message without an event", true, [](Driver& d) {
+                    setup_group(d);
+                    d.message(0, kMessageAddr, 0x55);
+                  }});
+  list.push_back({"two flushes coalesced with GRP_COALESCE 0", true, [](Driver& d) {
+                    map_window(d);
+                    setup_group(d);
+                    d.reg_write(0, 0x010, (1u << 16) | 0x01);
+                    d.reg_write(0, 0x010, (1u << 16) | 0x02);
+                    d.tick(3);
+                    d.record(0, kRecordAddr, 1, 0x02, 2, 1);
+                  }});
+  list.push_back({"two flushes coalesced with GRP_COALESCE 50", false, [](Driver& d) {
+                    map_window(d);
+                    setup_group(d);
+                    d.reg_write(0, 0x128, 50);
+                    d.reg_write(0, 0x010, (1u << 16) | 0x01);
+                    d.reg_write(0, 0x010, (1u << 16) | 0x02);
+                    d.tick(50);
+                    d.record(0, kRecordAddr, 1, 0x02, 2, 1);
+                    d.message(0, kMessageAddr, 0x55);
+                    d.end();
+                  }});
+
+  list.push_back({"memory error, FLUSH_SYNC error, clear, FLUSH_SYNC success", false, [](Driver& d) {
+                    map_window(d);
+                    write_64(d, pattern(64, 5), Resp::slverr);
+                    d.reg_read(0, 0x024, 0x00020001);
+                    d.reg_read(0, 0x12C, 1);
+                    d.reg_write(0, 0x12C, 1);
+                    d.tick(4);
+                    d.reg_read(0, 0x024, 0x00010002);
+                    d.reg_read(0, 0x12C, 0);
+                    d.end();
+                  }});
+  list.push_back({"FLUSH_SYNC reports success after a memory error", true, [](Driver& d) {
+                    map_window(d);
+                    write_64(d, pattern(64, 5), Resp::slverr);
+                    d.reg_read(0, 0x024, 0x00010001);
+                  }});
+  list.push_back({"GRP_ERR stays set for a flush requested before the clear", false, [](Driver& d) {
+                    map_window(d);
+                    setup_group(d);
+                    write_64(d, pattern(64, 5), Resp::slverr);
+                    // flush 1 covers the failed write, flush 2 is empty and requested before the clear
+                    d.reg_write(0, 0x010, (1u << 16) | 0x01);
+                    d.reg_write(0, 0x010, (1u << 16) | 0x02);
+                    d.reg_write(0, 0x12C, 1);
+                    d.reg_write(0, 0x010, (1u << 16) | 0x03);
+                    d.tick(3);
+                    d.record(0, kRecordAddr, 1, 0x01, 1, 2);
+                    d.message(0, kMessageAddr, 0x55);
+                    d.record(0, kRecordAddr, 1, 0x02, 2, 2);
+                    d.message(0, kMessageAddr, 0x55);
+                    d.record(0, kRecordAddr, 1, 0x03, 3, 1);
+                    d.message(0, kMessageAddr, 0x55);
+                    d.end();
+                  }});
+  list.push_back({"flush requested before the clear reports success", true, [](Driver& d) {
+                    map_window(d);
+                    setup_group(d);
+                    write_64(d, pattern(64, 5), Resp::slverr);
+                    d.reg_write(0, 0x010, (1u << 16) | 0x01);
+                    d.reg_write(0, 0x010, (1u << 16) | 0x02);
+                    d.reg_write(0, 0x12C, 1);
+                    d.tick(3);
+                    d.record(0, kRecordAddr, 1, 0x01, 1, 2);
+                    d.message(0, kMessageAddr, 0x55);
+                    d.record(0, kRecordAddr, 1, 0x02, 2, 1);
+                  }});
+
+  list.push_back({"window miss faults and is queued", false, [](Driver& d) {
+                    map_window(d);
+                    const uint64_t addr = kWindowBase + 0x200000;
+                    d.host_aw(0, 7, addr, 0);
+                    d.tick();
+                    d.host_w(0, pattern(32, 1), 0xFFFFFFFF, true);
+                    d.tick();
+                    d.host_b(0, 7, Resp::slverr);
+                    d.tick(3);
+                    d.reg_read(0, 0x514, 1);
+                    d.reg_read(0, 0x500, static_cast<uint32_t>(addr));
+                    d.reg_read(0, 0x504, static_cast<uint32_t>(addr >> 32));
+                    d.reg_read(0, 0x508, 7 | 0u << 8 | 2u << 16 | 1u << 19 | 1u << 20 | 5u << 24 | 1u << 28);
+                    d.reg_read(0, 0x900, 1u << 5);
+                    d.reg_write(0, 0x510, 1);
+                    d.reg_read(0, 0x514, 0);
+                    d.apb(0x1210, false, 1);
+                    d.end();
+                  }});
+  list.push_back({"window miss answered OKAY", true, [](Driver& d) {
+                    map_window(d);
+                    d.host_aw(0, 7, kWindowBase + 0x200000, 0);
+                    d.tick();
+                    d.host_w(0, pattern(32, 1), 0xFFFFFFFF, true);
+                    d.tick();
+                    d.host_b(0, 7, Resp::okay);
+                  }});
+  list.push_back({"write without permission faults", false, [](Driver& d) {
+                    map_window(d, kAttrGroup1 & ~2u);
+                    d.host_aw(0, 7, kWindowBase + 0x40, 0);
+                    d.tick();
+                    d.host_w(0, pattern(32, 1), 0xFFFFFFFF, true);
+                    d.tick();
+                    d.host_b(0, 7, Resp::slverr);
+                    d.tick(3);
+                    d.reg_read(0, 0x508, 7 | 2u << 16 | 1u << 19 | 2u << 20 | 5u << 24 | 1u << 28);
+                    d.end();
+                  }});
+
+  list.push_back({"scratchpad and doorbell seen by a peer", false, [](Driver& d) {
+                    d.reg_write(1, 0x40C, 0x1234);
+                    d.reg_read(1, 0x000, 0x47440100);
+                    d.reg_read(2, 0x40C, 0x1234);
+                    d.reg_write(0, 0x328, 0x05);
+                    d.reg_read(0, 0x004, 0);
+                    d.reg_read(2, 0x300, 0x05);
+                    d.reg_write(2, 0x304, 0x01);
+                    d.reg_read(2, 0x300, 0x04);
+                    d.apb(0x010C, false, 0x1234);
+                    d.end();
+                  }});
+  list.push_back({"peer reads a scratchpad that was surely written", true, [](Driver& d) {
+                    d.reg_write(1, 0x40C, 0x1234);
+                    d.reg_read(1, 0x000, 0x47440100);
+                    d.reg_read(2, 0x40C, 0x0);
+                  }});
+  list.push_back({"doorbell rings before the ringer's earlier write retired", true, [](Driver& d) {
+                    map_window(d);
+                    d.host_aw(0, 3, kWindowBase + 0x1040, 1);
+                    d.tick();
+                    d.host_w(0, pattern(32, 1), 0xFFFFFFFF, false);
+                    d.tick();
+                    d.host_w(0, pattern(32, 2), 0xFFFFFFFF, true);
+                    d.tick();
+                    d.host_b(0, 3);
+                    d.reg_write(0, 0x328, 0x01);
+                    d.reg_read(2, 0x300, 0x01);
+                  }});
+
+  list.push_back({"link down in mid-burst drops the write", false, [](Driver& d) {
+                    map_window(d);
+                    d.host_aw(0, 3, kWindowBase + 0x1040, 1);
+                    d.tick();
+                    d.host_w(0, pattern(32, 1), 0xFFFFFFFF, false);
+                    d.tick();
+                    d.link(0, false);
+                    d.host_w(0, pattern(32, 2), 0xFFFFFFFF, true);
+                    d.tick();
+                    d.host_b(0, 3, Resp::slverr);
+                    d.tick(10);
+                    d.link(0, true);
+                    d.tick(2);
+                    d.reg_read(0, 0x024, 0x00020001);
+                    d.end();
+                  }});
+  list.push_back({"flush pending at a link-down stays silent", false, [](Driver& d) {
+                    map_window(d);
+                    setup_group(d);
+                    d.host_aw(0, 3, kWindowBase + 0x1040, 1);
+                    d.tick();
+                    d.host_w(0, pattern(32, 1), 0xFFFFFFFF, false);
+                    d.tick();
+                    d.host_w(0, pattern(32, 2), 0xFFFFFFFF, true);
+                    d.tick();
+                    d.host_b(0, 3);
+                    d.reg_write(0, 0x010, (1u << 16) | 0x2A);
+                    d.link(0, false);
+                    std::vector<uint8_t> row = pattern(32, 1);
+                    const std::vector<uint8_t> second = pattern(32, 2);
+                    row.insert(row.end(), second.begin(), second.end());
+                    d.mem_aw(0, kWindowXlat + 0x1040, 0, true);
+                    d.tick();
+                    d.mem_w(row, ~uint64_t{0}, true);
+                    d.tick(3);
+                    d.mem_b(0);
+                    d.tick(20);
+                    d.link(0, true);
+                    d.tick(2);
+                    d.reg_read(0, 0x120, 0);
+                    d.reg_read(0, 0x80C + 0x10, 1);
+                    setup_group(d);
+                    d.reg_write(0, 0x010, (1u << 16) | 0x2B);
+                    d.tick(3);
+                    d.record(0, kRecordAddr, 1, 0x2B, 2, 1);
+                    d.message(0, kMessageAddr, 0x55);
+                    d.reg_read(0, 0x130, 0x00020002);
+                    d.end();
+                  }});
+  list.push_back({"record for a flush that completed after the link fell", true, [](Driver& d) {
+                    map_window(d);
+                    setup_group(d);
+                    d.host_aw(0, 3, kWindowBase + 0x1040, 1);
+                    d.tick();
+                    d.host_w(0, pattern(32, 1), 0xFFFFFFFF, false);
+                    d.tick();
+                    d.host_w(0, pattern(32, 2), 0xFFFFFFFF, true);
+                    d.tick();
+                    d.host_b(0, 3);
+                    d.reg_write(0, 0x010, (1u << 16) | 0x2A);
+                    d.link(0, false);
+                    std::vector<uint8_t> row = pattern(32, 1);
+                    const std::vector<uint8_t> second = pattern(32, 2);
+                    row.insert(row.end(), second.begin(), second.end());
+                    d.mem_aw(0, kWindowXlat + 0x1040, 0, true);
+                    d.tick();
+                    d.mem_w(row, ~uint64_t{0}, true);
+                    d.tick(3);
+                    d.mem_b(0);
+                    d.tick(20);
+                    d.link(0, true);
+                    d.tick(2);
+                    d.record(0, kRecordAddr, 1, 0x2A, 1, 1);
+                  }});
+  list.push_back({"dropped write still reaches memory", true, [](Driver& d) {
+                    map_window(d);
+                    d.host_aw(0, 3, kWindowBase + 0x1040, 1);
+                    d.tick();
+                    d.host_w(0, pattern(32, 1), 0xFFFFFFFF, false);
+                    d.tick();
+                    d.link(0, false);
+                    d.host_w(0, pattern(32, 2), 0xFFFFFFFF, true);
+                    d.tick();
+                    d.mem_aw(0, kWindowXlat + 0x1040, 0, true);
+                  }});
+  list.push_back({"masked group vector sets its PBA bit until unmasked", false, [](Driver& d) {
+                    map_window(d);
+                    setup_group(d);
+                    d.reg_write(0, 0x81C, 1);
+                    d.reg_write(0, 0x010, (1u << 16) | 0x2A);
+                    d.tick(3);
+                    d.record(0, kRecordAddr, 1, 0x2A, 1, 1);
+                    d.tick(5);
+                    d.reg_read(0, 0x900, 0x2);
+                    d.reg_write(0, 0x81C, 0);
+                    d.tick(3);
+                    d.message(0, kMessageAddr, 0x55);
+                    d.end();
+                  }});
+  list.push_back({"unmasked group vector never sends its message", true, [](Driver& d) {
+                    map_window(d);
+                    setup_group(d);
+                    d.reg_write(0, 0x010, (1u << 16) | 0x2A);
+                    d.tick(3);
+                    d.record(0, kRecordAddr, 1, 0x2A, 1, 1);
+                    d.tick(30);
+                    d.end();
+                  }});
+
+  list.push_back({"window stays busy until its write retires", false, [](Driver& d) {
+                    map_window(d);
+                    d.host_aw(0, 3, kWindowBase + 0x1040, 1);
+                    d.tick();
+                    d.host_w(0, pattern(32, 1), 0xFFFFFFFF, false);
+                    d.tick();
+                    d.host_w(0, pattern(32, 2), 0xFFFFFFFF, true);
+                    d.tick();
+                    d.host_b(0, 3);
+                    d.apb(0x1208, true, 1);
+                    d.apb(0x120C, false, 1);
+                    d.apb(0x1000, true, 0x7000, true);
+                    std::vector<uint8_t> row = pattern(32, 1);
+                    const std::vector<uint8_t> second = pattern(32, 2);
+                    row.insert(row.end(), second.begin(), second.end());
+                    d.mem_aw(0, kWindowXlat + 0x1040, 0, true);
+                    d.tick();
+                    d.mem_w(row, ~uint64_t{0}, true);
+                    d.tick(3);
+                    d.mem_b(0);
+                    d.tick(12);
+                    d.apb(0x120C, false, 0);
+                    d.apb(0x1000, true, 0x7000, false);
+                    d.apb(0x1000, false, 0x7000);
+                    d.end();
+                  }});
+  list.push_back({"WIN_BUSY clear with a write in flight", true, [](Driver& d) {
+                    map_window(d);
+                    d.host_aw(0, 3, kWindowBase + 0x1040, 1);
+                    d.tick();
+                    d.host_w(0, pattern(32, 1), 0xFFFFFFFF, false);
+                    d.tick();
+                    d.host_w(0, pattern(32, 2), 0xFFFFFFFF, true);
+                    d.tick();
+                    d.apb(0x1208, true, 1);
+                    d.apb(0x120C, false, 0);
+                  }});
+
+  list.push_back({"firmware write through an outbound window", false, [](Driver& d) {
+                    d.apb(0x2000 + 0x20 * 8, true, 0x40000000);
+                    d.apb(0x2008 + 0x20 * 8, true, 16);
+                    d.apb(0x200C + 0x20 * 8, true, 0);
+                    d.apb(0x2010 + 0x20 * 8, true, 0x9);
+                    d.apb(0x2414, true, 1);
+                    d.fw_aw(3, 0x40000100, 0);
+                    d.tick();
+                    d.fw_w(pattern(32, 4), true);
+                    d.tick();
+                    d.model.on_host_out_aw(d.address(1, 3, 0x900000100ull, 0, 5, 0, d.scratch));
+                    d.tick();
+                    gdv::WideWEvent beat;
+                    beat.cycle = d.cycle;
+                    beat.host = 1;
+                    const std::vector<uint8_t> bytes = pattern(32, 4);
+                    for (int byte = 0; byte < 32; ++byte) beat.data[byte] = bytes[byte];
+                    beat.strb = 0xFFFFFFFF;
+                    beat.last = true;
+                    d.model.on_host_out_w(beat);
+                    d.tick(3);
+                    d.out_b(1, 3, Resp::slverr);
+                    d.tick();
+                    d.fw_b(3, Resp::slverr);
+                    d.tick(10);
+                    d.apb(0x2410, false, 0);
+                    d.apb(0x241C, false, 1);
+                    d.end();
+                  }});
+  list.push_back({"firmware access that misses every window", false, [](Driver& d) {
+                    d.fw_aw(5, 0x50000040, 0);
+                    d.tick();
+                    d.fw_w(pattern(32, 4), true);
+                    d.tick();
+                    d.fw_b(5, Resp::slverr);
+                    d.apb(0x0020, false, 1);
+                    d.apb(0x0024, false, 0x50000040);
+                    d.end();
+                  }});
+  list.push_back({"firmware miss answered OKAY", true, [](Driver& d) {
+                    d.fw_aw(5, 0x50000040, 0);
+                    d.tick();
+                    d.fw_w(pattern(32, 4), true);
+                    d.tick();
+                    d.fw_b(5, Resp::okay);
+                  }});
+
+  list.push_back({"transfer accepted in reset", true, [](Driver& d) {
+                    gdv::ResetEvent event;
+                    event.cycle = d.cycle;
+                    event.asserted = true;
+                    d.model.on_reset(event);
+                    event.cycle = d.cycle + 5;
+                    event.asserted = false;
+                    d.model.on_reset(event);
+                    d.tick(5);
+                    d.host_ar(0, 1, 0x000, 0, 0);
+                  }});
+  return list;
+}
+
+}  // namespace
+
+int main() {
+  int failures = 0;
+  for (const Case& test : cases()) {
+    Driver driver;
+    test.body(driver);
+    const bool mismatch = driver.model.mismatch_count() != 0;
+    const bool pass = mismatch == test.expect_mismatch;
+    std::printf("%s %s\n", pass ? "PASS" : "FAIL", test.name);
+    if (!pass) {
+      ++failures;
+      for (const std::string& error : driver.model.errors()) std::printf("    %s\n", error.c_str());
+    } else if (mismatch) {
+      std::printf("    caught: %s\n", driver.model.first_error().c_str());
+    }
+  }
+  std::printf(failures ? "TEST FAILED: %d cases\n" : "TEST PASSED\n", failures);
+  return failures ? 1 : 0;
+}
