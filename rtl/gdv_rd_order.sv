@@ -1,0 +1,298 @@
+module gdv_rd_order
+  import gdv_pkg::*;
+  import gdv_route_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          host_link_up,
+    input  logic                          ingress_order_alloc_valid,
+    input  rd_alloc_t                     ingress_order_alloc,
+    output logic                          order_ingress_credit,
+    input  logic                          tracker_order_alloc_valid,
+    // host is decoded by the caller
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rd_trk_alloc_t                 tracker_order_alloc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                          order_table_alloc_discard,
+    output logic                          order_table_alloc_seg,
+    input  logic                          regs_order_rsp_valid,
+    input  reg_rsp_t                      regs_order_rsp,
+    input  logic                          flush_order_rsp_valid,
+    input  reg_rsp_t                      flush_order_rsp,
+    input  logic                          arrive_order_valid_a2,
+    input  logic          [RD_SLOT_W-1:0] arrive_order_slot_a2,
+    input  logic                          arrive_order_seg_a2,
+    output logic                          order_return_pick_valid,
+    output rd_pick_t                      order_return_pick,
+    input  logic                          return_order_pick_ready,
+    input  logic                          return_order_done_valid,
+    input  logic          [RD_SLOT_W-1:0] return_order_done_slot,
+    output logic          [ RD_SLOTS-1:0] order_return_stale
+);
+
+  // slot state
+  logic      [ RD_SLOTS-1:0]                    allocated_q;
+  logic      [ RD_SLOTS-1:0]                    picked_q;
+  logic      [ RD_SLOTS-1:0]                    done_q;
+  logic      [ RD_SLOTS-1:0]                    stale_q;
+  logic      [ RD_SLOTS-1:0]                    fault_q;
+  logic      [ RD_SLOTS-1:0]                    rsp_valid_q;
+  logic      [ RD_SLOTS-1:0]                    seg_last_q;
+  logic      [ RD_SLOTS-1:0]                    blocked_q;
+  logic      [ RD_SLOTS-1:0]                    tail_q;
+  logic      [ RD_SLOTS-1:0][SEGS_PER_SLOT-1:0] seg_valid_q;
+  logic      [ RD_SLOTS-1:0][SEGS_PER_SLOT-1:0] seg_arrived_q;
+  logic      [ RD_SLOTS-1:0][    RD_SLOT_W-1:0] wait_on_q;
+
+  // slot contents
+  logic      [ RD_SLOTS-1:0][    HOST_ID_W-1:0] id_q;
+  logic      [ RD_SLOTS-1:0][    AXI_LEN_W-1:0] len_q;
+  rd_seg_t   [ RD_SLOTS-1:0][SEGS_PER_SLOT-1:0] seg_q;
+  logic      [ RD_SLOTS-1:0][   REG_DATA_W-1:0] rsp_data_q;
+  logic      [ RD_SLOTS-1:0][       LANE_W-1:0] rsp_lane_q;
+  axi_resp_e [ RD_SLOTS-1:0]                    rsp_resp_q;
+
+  logic      [RD_SLOT_W-1:0]                    alloc_ptr_q;
+  logic      [RD_SLOT_W-1:0]                    free_ptr_q;
+  logic                                         credit_q;
+
+  logic      [ RD_SLOTS-1:0]                    id_match;
+  logic                                         alloc_blocked;
+  logic      [RD_SLOT_W-1:0]                    alloc_wait_on;
+  logic                                         trk_record;
+  logic                                         regs_record;
+  logic                                         flush_record;
+  logic      [ RD_SLOTS-1:0]                    ready;
+  logic      [ RD_SLOTS-1:0]                    eligible;
+  logic      [ RD_SLOTS-1:0]                    rsp_arrive;
+  logic      [ RD_SLOTS-1:0]                    eligible_q;
+  logic      [ RD_SLOTS-1:0]                    candidate;
+  logic      [ RD_SLOTS-1:0]                    eligible_upper;
+  logic      [ RD_SLOTS-1:0]                    pick_onehot;
+  logic      [RD_SLOT_W-1:0]                    pick_slot;
+  logic                                         pick_fire;
+  logic                                         release_slot;
+
+  function automatic logic [RD_SLOT_W-1:0] onehot_index(input logic [RD_SLOTS-1:0] onehot);
+    logic [RD_SLOT_W-1:0] index;
+    index = '0;
+    for (int s = 0; s < RD_SLOTS; s++) begin
+      index |= {RD_SLOT_W{onehot[s]}} & RD_SLOT_W'(s);
+    end
+    return index;
+  endfunction
+
+  // log-depth prefix rather than an increment, to keep the 64-wide pick short
+  function automatic logic [RD_SLOTS-1:0] lowest_set(input logic [RD_SLOTS-1:0] vector);
+    logic [RD_SLOTS-1:0] below;
+    below = vector << 1;
+    for (int step = 1; step < RD_SLOTS; step *= 2) begin
+      below |= below << step;
+    end
+    return vector & ~below;
+  endfunction
+
+  // predecessor of a new slot with the same id
+  always_comb begin
+    for (int s = 0; s < RD_SLOTS; s++) begin
+      id_match[s] = tail_q[s] && (id_q[s] == ingress_order_alloc.id);
+    end
+  end
+
+  assign alloc_blocked = (id_match & ~(pick_onehot &{RD_SLOTS{pick_fire}})) != '0;
+  assign alloc_wait_on = onehot_index(id_match);
+
+  // responses for stale or answered slots are dropped
+  assign order_table_alloc_discard = tracker_order_alloc.stale || !host_link_up ||
+                                     stale_q[tracker_order_alloc.slot];
+  assign order_table_alloc_seg = seg_valid_q[tracker_order_alloc.slot][0];
+  assign trk_record = tracker_order_alloc_valid && !order_table_alloc_discard;
+  assign regs_record = regs_order_rsp_valid && !regs_order_rsp.stale && host_link_up &&
+                       !stale_q[regs_order_rsp.slot];
+  assign flush_record = flush_order_rsp_valid && !flush_order_rsp.stale && host_link_up &&
+                        !stale_q[flush_order_rsp.slot];
+
+  // slots whose id has nothing older pending
+  always_comb begin
+    for (int s = 0; s < RD_SLOTS; s++) begin
+      ready[s] = stale_q[s] || fault_q[s] || rsp_valid_q[s] ||
+                 (seg_last_q[s] && seg_arrived_q[s][0] &&
+                  (!seg_valid_q[s][1] || seg_arrived_q[s][1]));
+      eligible[s] = allocated_q[s] && !picked_q[s] && !blocked_q[s] && ready[s];
+    end
+  end
+
+  // a slot becomes eligible one cycle late to keep the pick off the readiness logic. the only
+  // way out of eligible is a pick, and picked_q masks it from the next cycle on. a register or
+  // flush response is taken in at once, which saves that cycle on the flush latency.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eligible_q <= '0;
+    end else begin
+      eligible_q <= eligible | (rsp_arrive & allocated_q & ~picked_q & ~blocked_q);
+    end
+  end
+
+  // oldest first from the free pointer
+  always_comb begin
+    candidate = eligible_q & ~picked_q;
+    for (int s = 0; s < RD_SLOTS; s++) begin
+      eligible_upper[s] = candidate[s] && (RD_SLOT_W'(s) >= free_ptr_q);
+    end
+  end
+
+  assign pick_onehot = (eligible_upper != '0) ? lowest_set(eligible_upper) : lowest_set(candidate);
+  assign pick_slot = onehot_index(pick_onehot);
+  assign order_return_pick_valid = candidate != '0;
+  assign pick_fire = order_return_pick_valid && return_order_pick_ready;
+
+  always_comb begin
+    order_return_pick.slot = pick_slot;
+    order_return_pick.id   = id_q[pick_slot];
+    order_return_pick.len  = len_q[pick_slot];
+    if (stale_q[pick_slot] || fault_q[pick_slot]) begin
+      order_return_pick.mode = PICK_ZERO;
+    end else if (rsp_valid_q[pick_slot]) begin
+      order_return_pick.mode = PICK_REG;
+    end else begin
+      order_return_pick.mode = PICK_MEM;
+    end
+    order_return_pick.seg_valid   = seg_valid_q[pick_slot];
+    order_return_pick.seg_arrived = seg_arrived_q[pick_slot];
+    if (arrive_order_valid_a2 && (arrive_order_slot_a2 == pick_slot)) begin
+      order_return_pick.seg_arrived[arrive_order_seg_a2] = 1'b1;
+    end
+    order_return_pick.seg  = seg_q[pick_slot];
+    order_return_pick.data = rsp_data_q[pick_slot];
+    order_return_pick.lane = rsp_lane_q[pick_slot];
+    order_return_pick.resp = rsp_resp_q[pick_slot];
+  end
+
+  // slots leave in ring order
+  assign release_slot = allocated_q[free_ptr_q] && done_q[free_ptr_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ptr_q <= '0;
+      free_ptr_q  <= '0;
+      credit_q    <= 1'b0;
+    end else begin
+      if (ingress_order_alloc_valid) begin
+        alloc_ptr_q <= alloc_ptr_q + 1'b1;
+      end
+      if (release_slot) begin
+        free_ptr_q <= free_ptr_q + 1'b1;
+      end
+      credit_q <= release_slot;
+    end
+  end
+
+  assign order_ingress_credit = credit_q;
+  assign order_return_stale   = stale_q;
+
+  // per-slot control
+  for (genvar s = 0; s < RD_SLOTS; s++) begin : g_slot
+    logic alloc_hit;
+    logic release_hit;
+    logic pick_hit;
+    logic trk_hit;
+    logic regs_hit;
+    logic flush_hit;
+
+    assign alloc_hit = ingress_order_alloc_valid && (alloc_ptr_q == RD_SLOT_W'(s));
+    assign release_hit = release_slot && (free_ptr_q == RD_SLOT_W'(s));
+    assign pick_hit = pick_fire && pick_onehot[s];
+    assign trk_hit = trk_record && (tracker_order_alloc.slot == RD_SLOT_W'(s));
+    assign regs_hit = regs_record && (regs_order_rsp.slot == RD_SLOT_W'(s));
+    assign flush_hit = flush_record && (flush_order_rsp.slot == RD_SLOT_W'(s));
+    assign rsp_arrive[s] = regs_hit || flush_hit;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        allocated_q[s]   <= 1'b0;
+        picked_q[s]      <= 1'b0;
+        done_q[s]        <= 1'b0;
+        stale_q[s]       <= 1'b0;
+        fault_q[s]       <= 1'b0;
+        rsp_valid_q[s]   <= 1'b0;
+        seg_last_q[s]    <= 1'b0;
+        blocked_q[s]     <= 1'b0;
+        tail_q[s]        <= 1'b0;
+        seg_valid_q[s]   <= '0;
+        seg_arrived_q[s] <= '0;
+        wait_on_q[s]     <= '0;
+      end else if (alloc_hit) begin
+        allocated_q[s]   <= 1'b1;
+        picked_q[s]      <= 1'b0;
+        done_q[s]        <= 1'b0;
+        stale_q[s]       <= !host_link_up;
+        fault_q[s]       <= ingress_order_alloc.fault;
+        rsp_valid_q[s]   <= 1'b0;
+        seg_last_q[s]    <= 1'b0;
+        blocked_q[s]     <= alloc_blocked;
+        tail_q[s]        <= 1'b1;
+        seg_valid_q[s]   <= '0;
+        seg_arrived_q[s] <= '0;
+        wait_on_q[s]     <= alloc_wait_on;
+      end else begin
+        if (release_hit) begin
+          allocated_q[s] <= 1'b0;
+          picked_q[s]    <= 1'b0;
+          done_q[s]      <= 1'b0;
+        end else begin
+          if (pick_hit) begin
+            picked_q[s] <= 1'b1;
+          end
+          if (return_order_done_valid && (return_order_done_slot == RD_SLOT_W'(s))) begin
+            done_q[s] <= 1'b1;
+          end
+        end
+        if (!host_link_up && allocated_q[s]) begin
+          stale_q[s] <= 1'b1;
+        end
+        if (regs_hit || flush_hit) begin
+          rsp_valid_q[s] <= 1'b1;
+        end
+        if (trk_hit) begin
+          seg_valid_q[s][order_table_alloc_seg] <= 1'b1;
+          seg_last_q[s] <= tracker_order_alloc.seg_last;
+        end
+        if (arrive_order_valid_a2 && (arrive_order_slot_a2 == RD_SLOT_W'(s))) begin
+          seg_arrived_q[s][arrive_order_seg_a2] <= 1'b1;
+        end
+        if (pick_hit || (ingress_order_alloc_valid && id_match[s])) begin
+          tail_q[s] <= 1'b0;
+        end
+        if (pick_fire && (wait_on_q[s] == pick_slot)) begin
+          blocked_q[s] <= 1'b0;
+        end
+      end
+    end
+
+    // contents
+    always_ff @(posedge clk) begin
+      if (alloc_hit) begin
+        id_q[s]  <= ingress_order_alloc.id;
+        len_q[s] <= ingress_order_alloc.len;
+      end
+      if (trk_hit) begin
+        seg_q[s][order_table_alloc_seg] <= '{
+            tracker: tracker_order_alloc.tracker,
+            first_beat: tracker_order_alloc.first_beat,
+            beats: tracker_order_alloc.beats,
+            window: tracker_order_alloc.window
+        };
+      end
+      if (regs_hit) begin
+        rsp_data_q[s] <= regs_order_rsp.data;
+        rsp_lane_q[s] <= regs_order_rsp.lane;
+        rsp_resp_q[s] <= regs_order_rsp.resp;
+      end else if (flush_hit) begin
+        rsp_data_q[s] <= flush_order_rsp.data;
+        rsp_lane_q[s] <= flush_order_rsp.lane;
+        rsp_resp_q[s] <= flush_order_rsp.resp;
+      end
+    end
+  end
+
+endmodule
