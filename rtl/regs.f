@@ -1,1 +1,3 @@
+gdv_regs_host.sv
+gdv_regs_apb.sv
 gdv_regs.sv

@@ -1,0 +1,3 @@
+gdv_outbound_chk.sv
+gdv_outbound_port_chk.sv
+gdv_outbound_lookup_chk.sv

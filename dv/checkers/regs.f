@@ -1,0 +1,3 @@
+gdv_regs_chk.sv
+gdv_regs_host_chk.sv
+gdv_regs_apb_chk.sv

@@ -1,0 +1,40 @@
+module gdv_outbound_lookup_chk
+  import gdv_pkg::*;
+  import gdv_outbound_pkg::*;
+(
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          lookup_issue_valid,
+    input logic                                          issue_lookup_ready,
+    input logic                                          merge_lookup_done_valid,
+    input logic [OUT_ID_ENTRIES-1:0]                     entry_valid_q,
+    input logic [OUT_ID_ENTRIES-1:0][       FW_ID_W-1:0] entry_id_q,
+    input logic [OUT_ID_ENTRIES-1:0][OUT_INFLIGHT_W-1:0] entry_count_q,
+    input logic [OUT_ID_ENTRIES-1:0]                     entry_done,
+    input logic [OUT_INFLIGHT_W-1:0]                     inflight_q
+);
+
+  // in-flight count matches the table and never wraps
+  assert property (@(posedge clk) disable iff (!rst_n) inflight_q <= OUT_INFLIGHT_W'(OUT_INFLIGHT));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_lookup_done_valid |-> (entry_done != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(entry_done));
+
+  for (genvar e = 0; e < OUT_ID_ENTRIES; e++) begin : g_entry
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_valid_q[e] == (entry_count_q[e] != '0));
+
+    // one entry per id
+    for (genvar f = e + 1; f < OUT_ID_ENTRIES; f++) begin : g_other
+      assert property (@(posedge clk) disable iff (!rst_n)
+          entry_valid_q[e] && entry_valid_q[f] |-> entry_id_q[e] != entry_id_q[f]);
+    end
+  end
+
+  // an offered burst stays offered
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_issue_valid && !issue_lookup_ready |=> lookup_issue_valid);
+
+endmodule
+
+bind gdv_outbound_lookup gdv_outbound_lookup_chk u_chk (.*);

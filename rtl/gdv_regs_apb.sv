@@ -1,0 +1,526 @@
+module gdv_regs_apb
+  import gdv_pkg::*;
+(
+    input  logic                                                            clk,
+    input  logic                                                            rst_n,
+    input  logic         [              NUM_HOSTS-1:0]                      host_link_up,
+    input  logic                                                            apb_psel,
+    input  logic                                                            apb_penable,
+    input  logic                                                            apb_pwrite,
+    input  logic         [             APB_ADDR_W-1:0]                      apb_paddr,
+    input  logic         [             APB_DATA_W-1:0]                      apb_pwdata,
+    input  logic         [           APB_DATA_W/8-1:0]                      apb_pstrb,
+    output logic                                                            apb_pready,
+    output logic         [             APB_DATA_W-1:0]                      apb_prdata,
+    output logic                                                            apb_pslverr,
+    output win_cfg_t     [              NUM_HOSTS-1:0][    NUM_WINDOWS-1:0] regs_ingress_win_cfg,
+    input  logic         [              NUM_HOSTS-1:0][    NUM_WINDOWS-1:0] ingress_regs_win_busy,
+    input  logic         [              NUM_HOSTS-1:0]                      ingress_regs_fault_push,
+    input  logic         [              NUM_HOSTS-1:0]                      ingress_regs_fault_drop,
+    input  logic         [              NUM_HOSTS-1:0]                      tracker_regs_err_count,
+    output logic         [              NUM_HOSTS-1:0][   DRR_WEIGHT_W-1:0] regs_sched_weight,
+    output out_win_cfg_t [              NUM_HOSTS-1:0][NUM_OUT_WINDOWS-1:0] regs_outbound_win_cfg,
+    input  logic         [              NUM_HOSTS-1:0][NUM_OUT_WINDOWS-1:0] outbound_regs_win_fault,
+    input  logic                                                            outbound_regs_miss,
+    input  logic         [              FW_ADDR_W-1:0]                      outbound_regs_miss_addr,
+    output logic                                                            apb_spad_wr_valid,
+    output logic         [$clog2(NUM_SCRATCHPADS)-1:0]                      apb_spad_wr_index,
+    output logic         [             REG_DATA_W-1:0]                      apb_spad_wr_data,
+    input  logic         [        NUM_SCRATCHPADS-1:0][     REG_DATA_W-1:0] spad_apb_data
+);
+
+  localparam int unsigned SPAD_IDX_W = $clog2(NUM_SCRATCHPADS);
+  localparam int unsigned SIZE_W = 6;
+  localparam int unsigned CNT_W = 32;
+  localparam logic [SIZE_W-1:0] WIN_SIZE_MIN = SIZE_W'(WIN_PAGE_LSB);
+  localparam logic [SIZE_W-1:0] WIN_SIZE_MAX = SIZE_W'(MEM_ADDR_W);
+  localparam logic [SIZE_W-1:0] OUT_SIZE_MAX = SIZE_W'(FW_ADDR_W);
+  localparam int unsigned IN_PAGE_W = HOST_ADDR_W - WIN_PAGE_LSB;
+  localparam int unsigned XLAT_PAGE_W = MEM_ADDR_W - WIN_PAGE_LSB;
+  localparam int unsigned OUT_PAGE_W = FW_ADDR_W - WIN_PAGE_LSB;
+
+  localparam int unsigned WIN_OFF_W = $clog2(AREG_WIN_STRIDE);
+  localparam int unsigned HOST_OFF_W = $clog2(AREG_HOST_STRIDE);
+  localparam int unsigned OUT_OFF_W = $clog2(AREG_OUT_WIN_STRIDE);
+  localparam int unsigned CTRL_OFF_W = $clog2(AREG_OUT_CTRL_STRIDE);
+  localparam int unsigned HOST_SPAN_W = HOST_OFF_W + 2;
+  localparam int unsigned OUT_SPAN_W = OUT_OFF_W + OUT_WIN_ALL_W;
+  localparam int unsigned CTRL_SPAN_W = CTRL_OFF_W + 2;
+
+  typedef enum logic [3:0] {
+    AREA_NONE,
+    AREA_ID,
+    AREA_LINK,
+    AREA_DRR,
+    AREA_OUT_MISS,
+    AREA_MISS_LO,
+    AREA_MISS_HI,
+    AREA_SPAD,
+    AREA_WIN,
+    AREA_HOST_CTRL,
+    AREA_OUT_WIN,
+    AREA_OUT_CTRL
+  } area_e;
+
+  typedef enum logic [3:0] {
+    FIELD_NONE,
+    FIELD_BASE_LO,
+    FIELD_BASE_HI,
+    FIELD_SIZE,
+    FIELD_XLAT_LO,
+    FIELD_XLAT_HI,
+    FIELD_ATTR,
+    FIELD_EN,
+    FIELD_SET_EN,
+    FIELD_CLR_EN,
+    FIELD_BUSY,
+    FIELD_FAULT_CNT,
+    FIELD_FAULT_DROP_CNT,
+    FIELD_MEM_ERR_CNT,
+    FIELD_OUT_FAULT
+  } field_e;
+
+  typedef struct packed {
+    logic [IN_PAGE_W-1:0]   base;
+    logic [SIZE_W-1:0]      size;
+    logic [XLAT_PAGE_W-1:0] xlat;
+    logic                   rd;
+    logic                   wr;
+    logic                   persistent;
+    logic [1:0]             group;
+    logic [HOST_USER_W-1:0] bar;
+  } win_reg_t;
+
+  typedef struct packed {
+    logic [OUT_PAGE_W-1:0] base;
+    logic [SIZE_W-1:0]     size;
+    logic [IN_PAGE_W-1:0]  xlat;
+  } out_reg_t;
+
+  localparam win_reg_t WIN_RESET = '{size: WIN_SIZE_MIN, default: '0};
+  localparam out_reg_t OUT_RESET = '{size: WIN_SIZE_MIN, default: '0};
+
+
+  // address decode
+  area_e                   area;
+  field_e                  field;
+  logic   [    HOST_W-1:0] area_host;
+  logic   [     WIN_W-1:0] area_window;
+  logic   [ OUT_WIN_W-1:0] area_out_window;
+  logic   [SPAD_IDX_W-1:0] area_spad;
+  logic   [           1:0] addr_host;
+  logic   [ WIN_OFF_W-1:0] win_offset;
+  logic   [HOST_OFF_W-1:0] host_offset;
+  logic   [ OUT_OFF_W-1:0] out_offset;
+  logic   [CTRL_OFF_W-1:0] ctrl_offset;
+
+  assign win_offset  = apb_paddr[WIN_OFF_W-1:0];
+  assign host_offset = apb_paddr[HOST_OFF_W-1:0];
+  assign out_offset  = apb_paddr[OUT_OFF_W-1:0];
+  assign ctrl_offset = apb_paddr[CTRL_OFF_W-1:0];
+
+  always_comb begin
+    area            = AREA_NONE;
+    field           = FIELD_NONE;
+    addr_host       = '0;
+    area_window     = apb_paddr[WIN_OFF_W+:WIN_W];
+    area_out_window = apb_paddr[OUT_OFF_W+:OUT_WIN_W];
+    area_spad       = apb_paddr[SPAD_IDX_W+1:2];
+
+    // global registers
+    if (apb_paddr == AREG_ID) begin
+      area = AREA_ID;
+    end else if (apb_paddr == AREG_LINK_STATUS) begin
+      area = AREA_LINK;
+    end else if (apb_paddr[APB_ADDR_W-1:4] == AREG_DRR_WEIGHT[APB_ADDR_W-1:4]) begin
+      area      = AREA_DRR;
+      addr_host = apb_paddr[3:2];
+    end else if (apb_paddr == AREG_OUT_MISS) begin
+      area = AREA_OUT_MISS;
+    end else if (apb_paddr == AREG_OUT_MISS_ADDR_LO) begin
+      area = AREA_MISS_LO;
+    end else if (apb_paddr == AREG_OUT_MISS_ADDR_HI) begin
+      area = AREA_MISS_HI;
+    end else if (apb_paddr[APB_ADDR_W-1:SPAD_IDX_W+2] == AREG_SPAD[APB_ADDR_W-1:SPAD_IDX_W+2]) begin
+      area = AREA_SPAD;
+
+      // inbound windows and host control
+    end else if (apb_paddr[APB_ADDR_W-1:HOST_SPAN_W] == AREG_HOST_BASE[APB_ADDR_W-1:HOST_SPAN_W]) begin
+      addr_host = apb_paddr[HOST_OFF_W+:2];
+      if (32'(host_offset) < NUM_WINDOWS * AREG_WIN_STRIDE) begin
+        area = AREA_WIN;
+        case (win_offset)
+          AREG_WIN_BASE_LO[WIN_OFF_W-1:0]: field = FIELD_BASE_LO;
+          AREG_WIN_BASE_HI[WIN_OFF_W-1:0]: field = FIELD_BASE_HI;
+          AREG_WIN_SIZE[WIN_OFF_W-1:0]: field = FIELD_SIZE;
+          AREG_WIN_XLAT_LO[WIN_OFF_W-1:0]: field = FIELD_XLAT_LO;
+          AREG_WIN_XLAT_HI[WIN_OFF_W-1:0]: field = FIELD_XLAT_HI;
+          AREG_WIN_ATTR[WIN_OFF_W-1:0]: field = FIELD_ATTR;
+          default: area = AREA_NONE;
+        endcase
+      end else begin
+        area = AREA_HOST_CTRL;
+        case (host_offset)
+          AREG_WIN_EN[HOST_OFF_W-1:0]: field = FIELD_EN;
+          AREG_WIN_SET_EN[HOST_OFF_W-1:0]: field = FIELD_SET_EN;
+          AREG_WIN_CLR_EN[HOST_OFF_W-1:0]: field = FIELD_CLR_EN;
+          AREG_WIN_BUSY[HOST_OFF_W-1:0]: field = FIELD_BUSY;
+          AREG_FAULT_CNT[HOST_OFF_W-1:0]: field = FIELD_FAULT_CNT;
+          AREG_FAULT_DROP_CNT[HOST_OFF_W-1:0]: field = FIELD_FAULT_DROP_CNT;
+          AREG_MEM_ERR_CNT[HOST_OFF_W-1:0]: field = FIELD_MEM_ERR_CNT;
+          default: area = AREA_NONE;
+        endcase
+      end
+
+      // outbound windows and their control
+    end else if (apb_paddr[APB_ADDR_W-1:OUT_SPAN_W] == AREG_OUT_WIN_BASE[APB_ADDR_W-1:OUT_SPAN_W]) begin
+      addr_host = apb_paddr[OUT_OFF_W+OUT_WIN_W+:2];
+      area = AREA_OUT_WIN;
+      case (out_offset)
+        AREG_OUT_BASE_LO[OUT_OFF_W-1:0]: field = FIELD_BASE_LO;
+        AREG_OUT_BASE_HI[OUT_OFF_W-1:0]: field = FIELD_BASE_HI;
+        AREG_OUT_SIZE[OUT_OFF_W-1:0]: field = FIELD_SIZE;
+        AREG_OUT_XLAT_LO[OUT_OFF_W-1:0]: field = FIELD_XLAT_LO;
+        AREG_OUT_XLAT_HI[OUT_OFF_W-1:0]: field = FIELD_XLAT_HI;
+        default: area = AREA_NONE;
+      endcase
+    end else if (apb_paddr[APB_ADDR_W-1:CTRL_SPAN_W] == AREG_OUT_CTRL_BASE[APB_ADDR_W-1:CTRL_SPAN_W]) begin
+      addr_host = apb_paddr[CTRL_OFF_W+:2];
+      area = AREA_OUT_CTRL;
+      case (ctrl_offset)
+        AREG_OUT_EN[CTRL_OFF_W-1:0]: field = FIELD_EN;
+        AREG_OUT_SET_EN[CTRL_OFF_W-1:0]: field = FIELD_SET_EN;
+        AREG_OUT_CLR_EN[CTRL_OFF_W-1:0]: field = FIELD_CLR_EN;
+        AREG_OUT_FAULT[CTRL_OFF_W-1:0]: field = FIELD_OUT_FAULT;
+        default: area = AREA_NONE;
+      endcase
+    end
+
+    if ((apb_paddr[1:0] != '0) || (32'(addr_host) >= NUM_HOSTS)) begin
+      area = AREA_NONE;
+    end
+  end
+
+  assign area_host = HOST_W'(addr_host);
+
+  // register state
+  win_reg_t [ NUM_HOSTS-1:0][    NUM_WINDOWS-1:0] win_q;
+  logic     [ NUM_HOSTS-1:0][    NUM_WINDOWS-1:0] win_en_q;
+  out_reg_t [ NUM_HOSTS-1:0][NUM_OUT_WINDOWS-1:0] out_q;
+  logic     [ NUM_HOSTS-1:0][NUM_OUT_WINDOWS-1:0] out_en_q;
+  logic     [ NUM_HOSTS-1:0][NUM_OUT_WINDOWS-1:0] out_fault_q;
+  logic     [ NUM_HOSTS-1:0][   DRR_WEIGHT_W-1:0] weight_q;
+  logic                                           out_miss_q;
+  logic     [ FW_ADDR_W-1:0]                      out_miss_addr_q;
+  logic     [ NUM_HOSTS-1:0][          CNT_W-1:0] fault_cnt_q;
+  logic     [ NUM_HOSTS-1:0][          CNT_W-1:0] fault_drop_cnt_q;
+  logic     [ NUM_HOSTS-1:0][          CNT_W-1:0] mem_err_cnt_q;
+
+  // access phase
+  logic                                           apb_capture;
+  logic                                           apb_access;
+  logic                                           apb_write;
+  logic                                           write_blocked;
+  logic                                           size_bad;
+  logic                                           write_error;
+  logic                                           write_ok;
+  logic                                           addr_error_q;
+  logic                                           ready_q;
+  logic     [APB_DATA_W-1:0]                      read_data;
+  logic     [APB_DATA_W-1:0]                      read_data_q;
+
+  // an access that waited through reset is captured once reset ends
+  assign apb_capture = apb_psel && !ready_q;
+  assign apb_access  = apb_psel && apb_penable;
+  assign apb_write   = apb_access && apb_pwrite && ready_q;
+
+  // window registers are locked while the window is enabled or still has traffic in flight
+  always_comb begin
+    write_blocked = 1'b0;
+    if (area == AREA_WIN) begin
+      write_blocked = win_en_q[area_host][area_window] ||
+          ingress_regs_win_busy[area_host][area_window];
+    end else if (area == AREA_OUT_WIN) begin
+      write_blocked = out_en_q[area_host][area_out_window];
+    end
+  end
+
+  // a size outside the window's range is refused rather than clamped
+  always_comb begin
+    size_bad = 1'b0;
+    if ((area == AREA_WIN) && (field == FIELD_SIZE)) begin
+      size_bad = (apb_pwdata[SIZE_W-1:0] < WIN_SIZE_MIN) || (apb_pwdata[SIZE_W-1:0] > WIN_SIZE_MAX);
+    end else if ((area == AREA_OUT_WIN) && (field == FIELD_SIZE)) begin
+      size_bad = (apb_pwdata[SIZE_W-1:0] < WIN_SIZE_MIN) || (apb_pwdata[SIZE_W-1:0] > OUT_SIZE_MAX);
+    end
+  end
+
+  assign write_error = addr_error_q || (apb_pstrb != '1) || write_blocked || size_bad;
+  assign write_ok = apb_write && !write_error;
+
+  // write strobes
+  logic                  write_drr;
+  logic                  write_out_miss;
+  logic                  write_win;
+  logic                  write_host_ctrl;
+  logic                  write_out_win;
+  logic                  write_out_ctrl;
+  logic [APB_DATA_W-1:0] wdata;
+
+  assign wdata = apb_pwdata;
+  assign write_drr = write_ok && (area == AREA_DRR);
+  assign write_out_miss = write_ok && (area == AREA_OUT_MISS);
+  assign write_win = write_ok && (area == AREA_WIN);
+  assign write_host_ctrl = write_ok && (area == AREA_HOST_CTRL);
+  assign write_out_win = write_ok && (area == AREA_OUT_WIN);
+  assign write_out_ctrl = write_ok && (area == AREA_OUT_CTRL);
+
+  assign apb_spad_wr_valid = write_ok && (area == AREA_SPAD);
+  assign apb_spad_wr_index = area_spad;
+  assign apb_spad_wr_data = wdata;
+
+  // inbound windows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_q <= {(NUM_HOSTS * NUM_WINDOWS) {WIN_RESET}};
+    end else if (write_win) begin
+      case (field)
+        FIELD_BASE_LO: win_q[area_host][area_window].base[19:0] <= wdata[31:12];
+        FIELD_BASE_HI: win_q[area_host][area_window].base[IN_PAGE_W-1:20] <= wdata;
+        FIELD_SIZE: win_q[area_host][area_window].size <= wdata[SIZE_W-1:0];
+        FIELD_XLAT_LO: win_q[area_host][area_window].xlat[19:0] <= wdata[31:12];
+        FIELD_XLAT_HI:
+        win_q[area_host][area_window].xlat[XLAT_PAGE_W-1:20] <= wdata[XLAT_PAGE_W-21:0];
+        default: begin
+          win_q[area_host][area_window].rd         <= wdata[0];
+          win_q[area_host][area_window].wr         <= wdata[1];
+          win_q[area_host][area_window].persistent <= wdata[2];
+          win_q[area_host][area_window].group      <= wdata[5:4];
+          win_q[area_host][area_window].bar        <= wdata[10:8];
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_en_q <= '0;
+    end else if (write_host_ctrl && (field == FIELD_SET_EN)) begin
+      win_en_q[area_host] <= win_en_q[area_host] | wdata[NUM_WINDOWS-1:0];
+    end else if (write_host_ctrl && (field == FIELD_CLR_EN)) begin
+      win_en_q[area_host] <= win_en_q[area_host] & ~wdata[NUM_WINDOWS-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      for (int w = 0; w < NUM_WINDOWS; w++) begin
+        regs_ingress_win_cfg[h][w].en   = win_en_q[h][w];
+        regs_ingress_win_cfg[h][w].base = win_q[h][w].base;
+        for (int b = 0; b < IN_PAGE_W; b++) begin
+          regs_ingress_win_cfg[h][w].mask[b+WIN_PAGE_LSB] = (b + WIN_PAGE_LSB < 32'(win_q[h][w].size));
+        end
+        regs_ingress_win_cfg[h][w].xlat = win_q[h][w].xlat;
+        regs_ingress_win_cfg[h][w].rd = win_q[h][w].rd;
+        regs_ingress_win_cfg[h][w].wr = win_q[h][w].wr;
+        regs_ingress_win_cfg[h][w].persistent = win_q[h][w].persistent;
+        regs_ingress_win_cfg[h][w].group = win_q[h][w].group[GROUP_W-1:0];
+        regs_ingress_win_cfg[h][w].bar = win_q[h][w].bar;
+      end
+    end
+  end
+
+  // outbound windows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_q <= {(NUM_HOSTS * NUM_OUT_WINDOWS) {OUT_RESET}};
+    end else if (write_out_win) begin
+      case (field)
+        FIELD_BASE_LO: out_q[area_host][area_out_window].base[19:0] <= wdata[31:12];
+        FIELD_BASE_HI:
+        out_q[area_host][area_out_window].base[OUT_PAGE_W-1:20] <= wdata[OUT_PAGE_W-21:0];
+        FIELD_SIZE: out_q[area_host][area_out_window].size <= wdata[SIZE_W-1:0];
+        FIELD_XLAT_LO: out_q[area_host][area_out_window].xlat[19:0] <= wdata[31:12];
+        default: out_q[area_host][area_out_window].xlat[IN_PAGE_W-1:20] <= wdata;
+      endcase
+    end
+  end
+
+  // a host error disables the window, and wins over a same-cycle enable
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_en_q    <= '0;
+      out_fault_q <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        logic [NUM_OUT_WINDOWS-1:0] en_set;
+        logic [NUM_OUT_WINDOWS-1:0] en_clr;
+        logic [NUM_OUT_WINDOWS-1:0] fault_clr;
+        en_set    = '0;
+        en_clr    = '0;
+        fault_clr = '0;
+        if (write_out_ctrl && (area_host == HOST_W'(h))) begin
+          if (field == FIELD_SET_EN) begin
+            en_set = wdata[NUM_OUT_WINDOWS-1:0];
+          end
+          if (field == FIELD_CLR_EN) begin
+            en_clr = wdata[NUM_OUT_WINDOWS-1:0];
+          end
+          if (field == FIELD_OUT_FAULT) begin
+            fault_clr = wdata[NUM_OUT_WINDOWS-1:0];
+          end
+        end
+        out_en_q[h] <= ((out_en_q[h] | en_set) & ~en_clr) & ~outbound_regs_win_fault[h];
+        out_fault_q[h] <= (out_fault_q[h] & ~fault_clr) | outbound_regs_win_fault[h];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      for (int w = 0; w < NUM_OUT_WINDOWS; w++) begin
+        regs_outbound_win_cfg[h][w].en   = out_en_q[h][w];
+        regs_outbound_win_cfg[h][w].base = out_q[h][w].base;
+        for (int b = 0; b < OUT_PAGE_W; b++) begin
+          regs_outbound_win_cfg[h][w].mask[b+WIN_PAGE_LSB] = (b + WIN_PAGE_LSB < 32'(out_q[h][w].size));
+        end
+        regs_outbound_win_cfg[h][w].xlat = out_q[h][w].xlat;
+      end
+    end
+  end
+
+  // scheduler weights, zero acts as one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_q <= {NUM_HOSTS{DRR_WEIGHT_W'(1)}};
+    end else if (write_drr) begin
+      weight_q[area_host] <= wdata[DRR_WEIGHT_W-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      regs_sched_weight[h] = (weight_q[h] == '0) ? DRR_WEIGHT_W'(1) : weight_q[h];
+    end
+  end
+
+  // outbound miss, address of the first miss since the last clear
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_miss_q      <= 1'b0;
+      out_miss_addr_q <= '0;
+    end else begin
+      out_miss_q <= outbound_regs_miss || (out_miss_q && !(write_out_miss && wdata[0]));
+      if (outbound_regs_miss && (!out_miss_q || (write_out_miss && wdata[0]))) begin
+        out_miss_addr_q <= outbound_regs_miss_addr;
+      end
+    end
+  end
+
+  // saturating event counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_cnt_q      <= '0;
+      fault_drop_cnt_q <= '0;
+      mem_err_cnt_q    <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (ingress_regs_fault_push[h] && (fault_cnt_q[h] != '1)) begin
+          fault_cnt_q[h] <= fault_cnt_q[h] + 1'b1;
+        end
+        if (ingress_regs_fault_drop[h] && (fault_drop_cnt_q[h] != '1)) begin
+          fault_drop_cnt_q[h] <= fault_drop_cnt_q[h] + 1'b1;
+        end
+        if (tracker_regs_err_count[h] && (mem_err_cnt_q[h] != '1)) begin
+          mem_err_cnt_q[h] <= mem_err_cnt_q[h] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // read data, captured in the setup phase
+  win_reg_t win_sel;
+  out_reg_t out_sel;
+
+  assign win_sel = win_q[area_host][area_window];
+  assign out_sel = out_q[area_host][area_out_window];
+
+  always_comb begin
+    read_data = '0;
+    case (area)
+      AREA_ID: read_data = BLOCK_ID;
+      AREA_LINK: read_data = APB_DATA_W'(host_link_up);
+      AREA_DRR: read_data = APB_DATA_W'(weight_q[area_host]);
+      AREA_OUT_MISS: read_data = APB_DATA_W'(out_miss_q);
+      AREA_MISS_LO: read_data = out_miss_addr_q[31:0];
+      AREA_MISS_HI: read_data = APB_DATA_W'(out_miss_addr_q[FW_ADDR_W-1:32]);
+      AREA_SPAD: read_data = spad_apb_data[area_spad];
+      AREA_WIN: begin
+        case (field)
+          FIELD_BASE_LO: read_data = {win_sel.base[19:0], 12'h000};
+          FIELD_BASE_HI: read_data = win_sel.base[IN_PAGE_W-1:20];
+          FIELD_SIZE: read_data = APB_DATA_W'(win_sel.size);
+          FIELD_XLAT_LO: read_data = {win_sel.xlat[19:0], 12'h000};
+          FIELD_XLAT_HI: read_data = APB_DATA_W'(win_sel.xlat[XLAT_PAGE_W-1:20]);
+          default: begin
+            read_data[0]    = win_sel.rd;
+            read_data[1]    = win_sel.wr;
+            read_data[2]    = win_sel.persistent;
+            read_data[5:4]  = win_sel.group;
+            read_data[10:8] = win_sel.bar;
+          end
+        endcase
+      end
+      AREA_HOST_CTRL: begin
+        case (field)
+          FIELD_EN: read_data = APB_DATA_W'(win_en_q[area_host]);
+          FIELD_BUSY: read_data = APB_DATA_W'(ingress_regs_win_busy[area_host]);
+          FIELD_FAULT_CNT: read_data = fault_cnt_q[area_host];
+          FIELD_FAULT_DROP_CNT: read_data = fault_drop_cnt_q[area_host];
+          FIELD_MEM_ERR_CNT: read_data = mem_err_cnt_q[area_host];
+          default: read_data = '0;
+        endcase
+      end
+      AREA_OUT_WIN: begin
+        case (field)
+          FIELD_BASE_LO: read_data = {out_sel.base[19:0], 12'h000};
+          FIELD_BASE_HI: read_data = APB_DATA_W'(out_sel.base[OUT_PAGE_W-1:20]);
+          FIELD_SIZE: read_data = APB_DATA_W'(out_sel.size);
+          FIELD_XLAT_LO: read_data = {out_sel.xlat[19:0], 12'h000};
+          default: read_data = out_sel.xlat[IN_PAGE_W-1:20];
+        endcase
+      end
+      AREA_OUT_CTRL: begin
+        case (field)
+          FIELD_EN: read_data = APB_DATA_W'(out_en_q[area_host]);
+          FIELD_OUT_FAULT: read_data = APB_DATA_W'(out_fault_q[area_host]);
+          default: read_data = '0;
+        endcase
+      end
+      default: read_data = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q      <= 1'b0;
+      addr_error_q <= 1'b0;
+    end else begin
+      ready_q <= apb_capture;
+      if (apb_capture) begin
+        addr_error_q <= (area == AREA_NONE);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (apb_capture) begin
+      read_data_q <= read_data;
+    end
+  end
+
+  assign apb_pready  = ready_q;
+  assign apb_prdata  = apb_pwrite ? '0 : read_data_q;
+  assign apb_pslverr = ready_q && apb_access && (apb_pwrite ? write_error : addr_error_q);
+
+endmodule
