@@ -1,0 +1,39 @@
+module gdv_trk_pool_chk
+  import gdv_pkg::*;
+#(
+    parameter int unsigned NUM = 256,
+    parameter int unsigned CAP = 128,
+    localparam int unsigned COUNT_W = $clog2(NUM + 1)
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              alloc_valid,
+    input logic [NUM_HOSTS-1:0]              free_valid,
+    input logic [  COUNT_W-1:0]              free_count_q,
+    input logic [NUM_HOSTS-1:0][COUNT_W-1:0] host_count_q
+);
+
+  logic [COUNT_W+1:0] count_sum;
+
+  always_comb begin
+    count_sum = (COUNT_W + 2)'(free_count_q);
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      count_sum = count_sum + (COUNT_W + 2)'(host_count_q[h]);
+    end
+  end
+
+  // free list never underflows and every tracker is accounted for
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_count_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) count_sum == (COUNT_W + 2)'(NUM));
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+    assert property (@(posedge clk) disable iff (!rst_n) host_count_q[h] <= COUNT_W'(CAP));
+    assert property (@(posedge clk) disable iff (!rst_n) free_valid[h] |-> host_count_q[h] != '0);
+  end
+
+endmodule
+
+bind gdv_trk_pool gdv_trk_pool_chk #(
+    .NUM(NUM),
+    .CAP(CAP)
+) u_chk (.*);

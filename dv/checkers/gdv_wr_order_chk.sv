@@ -1,0 +1,29 @@
+module gdv_wr_order_chk
+  import gdv_pkg::*;
+#(
+    localparam int unsigned COUNT_W = $clog2(NUM_WR_TRACKERS + 1)
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              b_valid,
+    input logic [   HOST_W-1:0]              b_host,
+    input logic [NUM_HOSTS-1:0][COUNT_W-1:0] count_q,
+    input logic [NUM_HOSTS-1:0]              head_avail,
+    input logic [NUM_HOSTS-1:0]              head_marked,
+    input logic [NUM_HOSTS-1:0]              fetch_grant
+);
+
+  // a b always finds its tracker's state read ahead and unmarked
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> count_q[b_host] != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> head_avail[b_host]);
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> !head_marked[b_host]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fetch_grant));
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+    assert property (@(posedge clk) disable iff (!rst_n) count_q[h] <= COUNT_W'(WR_CAP));
+  end
+
+endmodule
+
+bind gdv_wr_order gdv_wr_order_chk u_chk (.*);

@@ -1,0 +1,61 @@
+module gdv_wr_tracker_chk
+  import gdv_pkg::*;
+(
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic      [NUM_HOSTS-1:0]               ingress_tracker_seg_valid,
+    input seg_t      [NUM_HOSTS-1:0]               ingress_tracker_seg,
+    input logic      [NUM_HOSTS-1:0]               tracker_ingress_seg_ready,
+    input logic                                    tracker_sched_ar_valid,
+    input logic                                    tracker_flush_op_valid,
+    // only the op field is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input flush_op_t                               tracker_flush_op,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                    tracker_regs_op_valid,
+    input logic      [NUM_HOSTS-1:0]               held_push,
+    input logic      [NUM_HOSTS-1:0]               held_pop,
+    input logic      [NUM_HOSTS-1:0]               held_head_ready,
+    input logic                                    s2_read,
+    input logic                                    s2_hit_q,
+    input logic                                    s2_close,
+    input logic      [NUM_HOSTS-1:0][WR_SEQ_W-1:0] alloc_seq_q,
+    input logic      [NUM_HOSTS-1:0][WR_SEQ_W-1:0] retire_seq_q
+);
+
+  // ordered stream handshake
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tracker_ingress_seg_ready));
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tracker_ingress_seg_ready[h] |-> ingress_tracker_seg_valid[h]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_tracker_seg_valid[h] && !tracker_ingress_seg_ready[h]
+      |=> ingress_tracker_seg_valid[h] && $stable(
+        ingress_tracker_seg[h]
+    ));
+
+    // held reads leave only once released
+    assert property (@(posedge clk) disable iff (!rst_n) held_pop[h] |-> held_head_ready[h]);
+    assert property (@(posedge clk) disable iff (!rst_n) held_push[h] |-> s2_read && s2_hit_q);
+
+    // retire never runs ahead of allocation, nor trails it by more than the cap
+    assert property (@(posedge clk) disable iff (!rst_n)
+      WR_SEQ_W'(alloc_seq_q[h] - retire_seq_q[h]) <= WR_SEQ_W'(WR_CAP));
+  end
+
+  // one ar push a cycle, a clean stage-2 read first
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(held_pop));
+  assert property (@(posedge clk) disable iff (!rst_n) (s2_read && !s2_hit_q) |-> (held_pop == '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (held_pop != '0) || (s2_read && !s2_hit_q) |-> tracker_sched_ar_valid);
+
+  // flush path ops in stream order, never alongside a register op
+  assert property (@(posedge clk) disable iff (!rst_n) !(tracker_flush_op_valid && tracker_regs_op_valid));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s2_close |-> tracker_flush_op_valid && (tracker_flush_op.op inside {SEG_FLUSH, SEG_SYNC}));
+
+endmodule
+
+bind gdv_wr_tracker gdv_wr_tracker_chk u_chk (.*);

@@ -1,0 +1,1 @@
+tb_gdv_wr_tracker.sv
