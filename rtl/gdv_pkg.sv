@@ -40,7 +40,6 @@ package gdv_pkg;
   localparam int unsigned RBUF_ROWS_PER_TRACKER = 4;
   localparam int unsigned RBUF_ROWS = NUM_RD_TRACKERS * RBUF_ROWS_PER_TRACKER;
   localparam int unsigned DRR_WEIGHT_W = 4;
-  localparam int unsigned DRR_QUANTUM_BYTES = 64;
 
   // derived widths
   localparam int unsigned HOST_W = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
@@ -371,13 +370,18 @@ package gdv_pkg;
     logic [REG_DATA_W-1:0] data;
   } msix_entry_t;
 
-  // rows a segment occupies
+  // rows a segment occupies, minus one
+  // only the offset within the 256-byte block matters
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SEG_ROW_W-1:0] seg_rows(input logic [MEM_ADDR_W-1:0] addr,
                                                     input logic [SEG_BEAT_W-1:0] beats);
-    logic [BLOCK_LSB-BEAT_LSB:0] last_beat;
-    last_beat = {1'b0, addr[BLOCK_LSB-1:BEAT_LSB]} + {1'b0, beats};
-    return last_beat[SEG_ROW_W:1] - addr[BLOCK_LSB-1:ROW_LSB];
+    logic [BLOCK_LSB-BEAT_LSB-1:0] first_beat;
+    logic [BLOCK_LSB-BEAT_LSB-1:0] last_beat;
+    first_beat = addr[BLOCK_LSB-1:BEAT_LSB];
+    last_beat  = first_beat + beats;
+    return last_beat[BLOCK_LSB-BEAT_LSB-1:1] - first_beat[BLOCK_LSB-BEAT_LSB-1:1];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // wrap-safe sequence compare: a has reached b
   function automatic logic seq_reached(input logic [WR_SEQ_W-1:0] a, input logic [WR_SEQ_W-1:0] b);

@@ -6,7 +6,10 @@ module gdv_reset_sync #(
   output logic rst_sync_n
 );
 
+  // the chain is both the asynchronous reset target and the synchronizer
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   // asynchronous assert, synchronous release
   always_ff @(posedge clk or negedge rst_n) begin
