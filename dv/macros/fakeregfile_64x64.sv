@@ -1,0 +1,34 @@
+module fakeregfile_64x64 (
+    input  logic        rclk,
+    input  logic        wclk,
+    output logic [63:0] rdata_out,
+    input  logic        wen_in,
+    input  logic        ren_in,
+    input  logic [ 5:0] raddr_in,
+    input  logic [ 5:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
+);
+
+  logic [63:0] mem[64];
+
+  // write port, bit mask
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
+    end
+  end
+
+  // a read of the row written in the same cycle returns unknown data, so neither word may be relied on.
+  // the output holds while ren_in is low.
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      if (wen_in && (waddr_in == raddr_in)) begin
+        rdata_out <= 'x;
+      end else begin
+        rdata_out <= mem[raddr_in];
+      end
+    end
+  end
+
+endmodule
