@@ -1,4 +1,5 @@
 include tools/tools.mk
+include tools/synth.mk
 
 RTL_LIST := rtl/gdv.f
 CHECKER_LIST := dv/checkers/checkers.f
@@ -8,10 +9,10 @@ VERILATOR ?= verilator
 SLANG ?= slang
 JOBS ?= $(shell nproc)
 
-UNIT_TESTS := wr_tracker flush mem_sched
+UNIT_TESTS := wr_tracker flush mem_sched ram_map
 UNIT_SEEDS := 1 2 3
 
-.PHONY: all lint elab test unit-test top-test model clean
+.PHONY: all lint elab test unit-test top-test model synth clean
 
 all: lint elab test
 
