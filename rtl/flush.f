@@ -1,1 +1,3 @@
+gdv_flush_ring.sv
+gdv_flush_batch.sv
 gdv_flush.sv

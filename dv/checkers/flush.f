@@ -1,0 +1,1 @@
+gdv_flush_chk.sv
