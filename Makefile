@@ -51,6 +51,7 @@ $(RESULTS)/unit_%.txt:
 	@cat $@
 
 -include dv/dv.mk
+-include dv/mutants/mutants.mk
 
 model:
 	$(MAKE) -C dv/murphi
