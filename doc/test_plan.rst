@@ -1,0 +1,259 @@
+Glendive-NTB top-level test plan
+================================
+
+The top-level tests run the whole block in one C++ harness, built with Verilator or with the simulator's
+Verilator-compatible mode (see the tools folder). Four host models drive the inbound
+slaves, four host memories answer on the outbound masters, a fabric model serves the memory port, and an APB model
+programs the management file. Monitors on every channel check the AXI handshake rules and pass every completed
+transfer to the reference model, which predicts memory images, records, faults and responses from the interface
+specification. A scoreboard in the harness checks the invariants of the block on its own, without the model.
+
+Testbench
+---------
+
+.. list-table:: Harness components
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Component
+     - Behaviour
+   * - Host model (one per host)
+     - AXI master on ``hin_*``. Issues AW and AR in program order at up to one per cycle, so the stream order is the
+       program order. W beats may run ahead of their AW and follow each other with no gap. BREADY, RREADY and the
+       gaps between requests are random with probabilities set by the test. BAR 0 register accesses use the lane of
+       AxADDR[4:2].
+   * - Host memory (one per host)
+     - AXI slave on ``hout_*``. Random AWREADY, WREADY and ARREADY, B and R after a short random delay, optional
+       error responses. Every completed write is logged with its bytes and compared with the records and MSI-X
+       messages that the host may receive.
+   * - Fabric
+     - AXI slave on ``mem_*``. B returns a uniform 160 to 426 cycles (300 to 800 ns) after the last W beat unless the
+       test sets other bounds, in order per ID. R data returns after a random latency, interleaved and out of order
+       across IDs. SLVERR can be injected on B and on R beats. A test can hold B of selected writes. Written data
+       enters the memory at its B whatever the response, and the data of a persistent write with OKAY enters the
+       protected image at the same time.
+   * - Power-fail snapshot
+     - At random cycles the protected image (persistent writes whose B has been sent) is checked against every
+       success status seen so far.
+   * - APB model
+     - APB4 requester with all strobes set and an optional gap between transfers.
+   * - Firmware model
+     - AXI master on ``fw_*``, idle unless a test uses it.
+   * - Monitors
+     - VALID held until READY and a stable payload while waiting, on every channel that the block drives. No VALID
+       or READY output while ``rst_n`` is low. WLAST and RLAST on the beat that AxLEN gives. No B or R without an
+       outstanding request of that ID. Memory bursts are INCR with 64-byte beats and never cross 4 KiB.
+
+Every random choice comes from the seed given with ``+seed=N``. The flops start from random values
+(``+verilator+rand+reset+2``), and assertions in the bound checkers are on.
+
+Scoreboard checks
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Invariant
+     - Check
+   * - Writes reach memory in acceptance order, none lost or duplicated
+     - Each accepted write is translated by an independent window lookup, split at 256-byte boundaries and queued per
+       host. Every memory write must equal the head of one host's queue in address, beat count, strobed bytes,
+       AWUSER and AWID. At the end every queue is empty, and every byte of memory holds the last value its host wrote.
+       At a link-down, writes whose last W beat is not yet accepted leave the queue and count as failed.
+   * - No access outside a window
+     - A memory write or read that matches no accepted host request fails the test. Refused accesses must get
+       SLVERR and never reach memory.
+   * - Success means protected
+     - A record or FLUSH_SYNC with success status for sequence n requires memory B with OKAY for every persistent
+       write that the host sent to the group before flush n. At every snapshot after that, each byte of those writes
+       must be in the protected image, from that write or a later one.
+   * - No host sees another host's record or fault
+     - A write on a host's outbound master must be one of its own records (address, AWID 0x100, host field), its
+       own messages (address and data of its own vector, AWID 0x101) or a firmware write sent to it. Fault records
+       are read back only by the host that caused them.
+   * - Reads return the stream's data
+     - A read returns, for every byte, the value of the last write of the same host accepted before it, or the
+       fabric's initial value. Tests never write bytes that a read in flight covers.
+   * - Nothing left outstanding
+     - At the end every port is idle, and a final register read of each host is answered.
+
+Running and debugging
+---------------------
+
+``make -f dv/dv.mk top-test`` builds the harness in ``build/harness`` and runs ``dv/tests/cases/regression.list``
+eight at a time, with a log per run in ``build/harness/logs``. ``TOP_VERILATE`` names the build command
+(Verilator by default), and with ``RESULTS`` set the result lines are also written to ``$(RESULTS)/top.txt``. One run is started as
+``build/harness/obj/Vgdv_top +test=<name> +seed=<n> +verilator+rand+reset+2 +verilator+seed+<n>``, and ``+list``
+prints the test names. Three more plusargs help with a failing seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Plusarg
+     - Effect
+   * - ``+trace_ports``
+     - Prints every handshake on every port, one line each, with its cycle
+   * - ``+no_model``
+     - Runs without the reference model, so that only the harness scoreboard judges
+   * - ``+assert_off``
+     - Turns off the assertions of the bound checkers
+
+Tests
+-----
+
+Every test prints exactly one line, ``PASS <name> seed=<n>`` or ``FAIL <name> seed=<n>: <reason>``, and performance
+tests print their figure on the line before it. The run ends with ``<n> passed, <n> failed`` and fails if any test
+failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported as XFAIL without failing the run.
+
+.. list-table:: Directed tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and pass condition
+   * - smoke
+     - Window 0 of host 0 set up over APB and read back, ID read over BAR 0, one 64-byte write and its read back.
+   * - flush_record
+     - A 4 KiB copy into window 1 of host 0 as sixteen 256-byte writes, FLUSH_REQ with group 1 and tag 0x2A. The record
+       carries success and sequence 1 and is followed by the group 1 message. An empty flush behind it gets sequence
+       2, and GRP_SEQ then reads 2 and 2.
+   * - flush_sync
+     - Writes to group 2 of host 1, then FLUSH_SYNC returns sequence 1 with success. FLUSH_REQ and FLUSH_SYNC share the
+       sequence, and a FLUSH_SYNC of an idle group returns at once.
+   * - hazard
+     - Host 0 alone, so that its requests meet the ordering point back to back: a write and a read of the same line,
+       two overlapping writes and a read, a flush with a write between it and the next flush, a write followed by
+       FLUSH_SYNC, a write with two flushes (the second one empty), and a write with six flushes so that the fifth
+       waits for a free epoch. Reads return the new data, no success covers a write without its B, and with
+       GRP_COALESCE 0 every flush gets its own record.
+   * - faults
+     - One refused access of each cause on host 2 (miss, permission, unsupported burst, register strobes, undefined
+       register, 4 KiB crossing). Each gets SLVERR, FAULT_HEAD0 to 3 return the records in order, FAULT_POP empties the
+       queue, FAULT_CNT counts them, and the other hosts see no record.
+   * - doorbell
+     - Host 0 writes 4 KiB and then rings host 1 with DB_SET. Host 1 polls DB, then reads the data through a window
+       onto host 0's memory and must see all of it. The doorbell message reaches host 1, and DB_CLR clears the bit.
+       Scratchpads written by a host are read over APB, and the reverse.
+   * - window_reprogram
+     - Writes and a read through window 3 of host 2, all past lookup. A WIN_XLAT write to the enabled window gets
+       PSLVERR. After WIN_CLR_EN, WIN_BUSY stays set until every request of the window is answered, and an access
+       in between is refused. The window is then moved to other memory, enabled, and written and read again.
+   * - group_error
+     - Writes to pages 0 and 2 of group 0 fail on memory B. Flush 1 reports error and sets GRP_ERR. A clear with no
+       flush pending takes effect at once, so flush 2 succeeds. A clear recorded while flush 3 waits for its failing
+       write leaves flush 3 in error, and flush 4 also reports error because that write failed after the clear was
+       recorded. In group 1, a failing write is followed by two flushes. The second flush closes an empty epoch that
+       drains first, and both report error.
+   * - msix_pending
+     - Group 2 of host 3 with its vector masked. The flush record goes out, no message follows and MSIX_PBA bit 2 is
+       set. Unmasking the vector sends the message and clears the bit.
+   * - link_down
+     - Host 1 streams writes and reads behind a flush while the other hosts run random traffic. The link of host 1
+       falls in the middle of a W burst for 40 to 79 cycles. Writes complete before the fall reach memory with OKAY,
+       the cut burst and everything accepted during the link-down get SLVERR and never reach memory, and reads in
+       flight may end in SLVERR. After the rise the host register file is back to reset values and the windows are
+       kept. The first flush of the new driver reports error even after a GRP_ERR clear when it covers a dropped
+       persistent write, and the next one succeeds. The other hosts are unaffected.
+   * - outbound
+     - Outbound window 1 of host 2 maps 64 KiB of firmware space. A 256-byte firmware write lands on host 2's master
+       translated and with the firmware ID, and reads back unchanged. A write outside every window gets SLVERR and
+       sets OUT_MISS with its address. A host SLVERR is returned to firmware, clears the OUT_EN bit and sets OUT_FAULT.
+   * - reset_midtraffic
+     - Random traffic on all hosts, ``rst_n`` low for 5 to 14 cycles in the middle of it. No VALID or READY while in
+       reset. In the first cycle after the release, host 0 presents a write (refused, as the windows are disabled
+       again), the other hosts a register read and firmware an APB read. All are answered, and traffic with flushes
+       runs to completion after the windows are set up again.
+
+.. list-table:: Random tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and pass condition
+   * - random_mixed
+     - Four hosts, six windows each (four persistent, one per group), 1,500 requests per host: writes and reads of 1 to
+       256 bytes at random alignment within a page, FLUSH_REQ and FLUSH_SYNC on random groups, refused accesses,
+       random IDs, random backpressure on every channel and random coalescing times. Snapshots at random cycles.
+   * - random_errors
+     - As random_mixed with SLVERR on 2% of memory B and 1% of memory R beats, and GRP_ERR clears of random groups.
+       A success status must still never cover a failed write.
+
+.. list-table:: Performance tests
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Condition
+     - Target
+   * - perf_throughput
+     - All hosts write back-to-back aligned 256-byte bursts, B after 160 to 426 cycles, measured over 200,000 cycles
+       after 5,000 cycles of warm-up.
+     - Memory W utilization of at least 92%
+   * - perf_fairness_equal
+     - As perf_throughput with DRR weights 1:1:1:1, over 100,000 cycles.
+     - Each host's share of write bytes within 2 points of 25%
+   * - perf_fairness_weighted
+     - DRR weights 4:2:1:1, otherwise as above.
+     - Shares within 2 points of 50%, 25%, 12.5% and 12.5%
+   * - perf_isolation
+     - Two runs with the same seed. In the second, host 0's memory B responses are held for 26,653 cycles (50 us),
+       and the write bytes of hosts 1 to 3 are compared over that window.
+     - Each other host loses at most 5%
+   * - perf_flush_latency
+     - Outbound idle, GRP_COALESCE 0. Sixteen rounds of one write and a flush, once with FLUSH_REQ and once with
+       FLUSH_SYNC.
+     - Record AW at most 20 cycles and FLUSH_SYNC R at most 12 cycles after the covered memory B
+   * - perf_unaligned
+     - All hosts write back-to-back 256-byte bursts at offset 0xC0, so every write takes two segments, over 50,000
+       cycles.
+     - Memory W utilization reported, no target
+   * - perf_reads
+     - All hosts read back-to-back 256-byte bursts with up to 48 reads in flight each, RREADY always high, over 50,000
+       cycles.
+     - Memory R utilization reported, no target
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Reached by
+   * - Back-to-back requests of one host on the same line or group
+     - hazard
+   * - Write split into two segments at a 256-byte boundary
+     - random_mixed, random_errors
+   * - Read held behind an earlier write of the same host to the same line
+     - random_mixed
+   * - Empty flush behind an unfinished one
+     - hazard, group_error
+   * - Fifth flush of a group while four are pending
+     - hazard
+   * - Error in epoch n after epoch n+1 has drained
+     - group_error
+   * - Flush error after a failed persistent write
+     - group_error, random_errors
+   * - Error in an epoch after a GRP_ERR clear was recorded
+     - group_error
+   * - Message of a masked vector left pending, sent at unmask
+     - msix_pending
+   * - Coalesced batch (one record for several flushes)
+     - random_mixed (GRP_COALESCE up to 63 cycles)
+   * - Refused access of each cause
+     - faults, random_mixed (misses)
+   * - Reset with requests in flight, access in the first cycle after it
+     - reset_midtraffic
+   * - Link-down in the middle of a burst, with writes and reads in flight
+     - link_down
+   * - Outbound miss and host error on an outbound write
+     - outbound
+   * - Host at its tracker cap with B held
+     - perf_isolation
+   * - Peer-visible register write behind earlier memory writes
+     - doorbell
+   * - Window disabled with requests in flight, WIN_BUSY drain
+     - window_reprogram

@@ -1,0 +1,157 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "gdv_agents.h"
+#include "gdv_events.h"
+#include "gdv_fabric.h"
+#include "gdv_scoreboard.h"
+
+class VerilatedContext;
+class Vgdv_top;
+
+namespace gdv {
+
+// valid held until ready, payload stable while held
+class ChannelRule {
+ public:
+  void check(bool valid, bool ready, const uint64_t* payload, int words, uint64_t cycle, const std::string& name,
+             std::string& error);
+  void reset() { waiting_ = false; }
+
+ private:
+  bool waiting_ = false;
+  std::array<uint64_t, 12> held_{};
+};
+
+struct WindowSetup {
+  uint64_t base = 0;
+  int size_log2 = 20;
+  uint64_t xlat = 0;
+  bool read = true;
+  bool write = true;
+  bool persistent = true;
+  int group = 0;
+  int bar = 2;
+};
+
+// address plan shared by the tests
+uint64_t window_base(int host, int window);
+uint64_t window_xlat(int host, int window);
+uint64_t record_address(int host, int group);
+uint64_t msix_address(int host, int vector);
+uint32_t msix_data(int host, int vector);
+
+class Env {
+ public:
+  Env(uint64_t seed, int argc, char** argv);
+  ~Env();
+
+  // clock
+  void step();
+  void run(uint64_t cycles);
+  bool run_until(const std::function<bool()>& done, uint64_t timeout);
+  uint64_t cycle() const { return cycle_; }
+
+  // reset and link
+  void start(uint64_t reset_cycles = 8);
+  void assert_reset();
+  void release_reset();
+  void set_link(int host, bool up);
+
+  // firmware
+  ApbOpPtr apb(uint16_t addr, bool write, uint32_t data);
+  void apb_write(uint16_t addr, uint32_t data);
+  uint32_t apb_read(uint16_t addr);
+  void map_window(int host, int window, const WindowSetup& setup);
+
+  // hosts
+  OpPtr host_write(int host, uint32_t id, uint64_t addr, const std::vector<uint8_t>& bytes, uint8_t bar = 2);
+  OpPtr host_read(int host, uint32_t id, uint64_t addr, int bytes, uint8_t bar = 2);
+  OpPtr reg_write(int host, uint32_t offset, uint32_t value, uint32_t id = 0x40);
+  OpPtr reg_read(int host, uint32_t offset, uint32_t id = 0x41);
+  uint32_t reg_read_wait(int host, uint32_t offset);
+  bool wait_op(const OpPtr& op, uint64_t timeout = 20000);
+  void setup_group(int host, int group, uint16_t coalesce, bool unmask = true);
+  static uint32_t read_word(const OpPtr& op);
+
+  // end of test: drain, final access per host, idle ports
+  bool finish(uint64_t timeout = 50000);
+  bool idle() const;
+
+  // first failure from any checker, the model included
+  std::string error() const;
+  void fail(const std::string& what) {
+    if (error_.empty()) error_ = what;
+  }
+
+  std::array<std::unique_ptr<AxiMaster>, kHosts> host;
+  std::array<std::unique_ptr<HostMemory>, kHosts> host_memory;
+  std::unique_ptr<Fabric> fabric;
+  std::unique_ptr<ApbMaster> firmware_apb;
+  std::unique_ptr<AxiMaster> firmware;
+  Scoreboard scoreboard;
+  Random random;
+
+  double snapshot_rate = 0.0;
+  // fail once no host request has completed for this many cycles while some are outstanding
+  uint64_t hang_cycles = 30000;
+
+  // per-cycle statistics
+  uint64_t mem_w_beats = 0;
+  uint64_t mem_r_beats = 0;
+  std::function<void()> on_cycle;
+  std::function<void(const MemWrite&)> on_mem_write;
+
+ private:
+  void drive_inputs();
+  void sample_outputs();
+  void check_rules();
+  void notify();
+  void agents_observe();
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vgdv_top> top_;
+  std::unique_ptr<Observer> model_;
+  std::unique_ptr<Observer> logger_;
+  std::vector<Observer*> observers_;
+  uint64_t cycle_ = 0;
+  uint64_t last_progress_ = 0;
+  bool reset_low_ = true;
+  bool reset_event_pending_ = false;
+  std::array<bool, kHosts> link_up_{};
+  std::array<bool, kHosts> link_seen_{};
+  std::array<bool, kHosts> link_sampled_{};
+  std::string error_;
+
+  std::array<AxiRequestPins, kHosts> host_in_request_{};
+  std::array<AxiResponsePins, kHosts> host_in_response_{};
+  std::array<AxiRequestPins, kHosts> host_out_request_{};
+  std::array<AxiResponsePins, kHosts> host_out_response_{};
+  MemRequestPins mem_request_{};
+  MemResponsePins mem_response_{};
+  AxiRequestPins fw_request_{};
+  AxiResponsePins fw_response_{};
+  ApbPins apb_pins_{};
+  bool apb_pready_ = false;
+  uint32_t apb_prdata_ = 0;
+  bool apb_pslverr_ = false;
+
+  std::array<std::array<ChannelRule, 5>, kHosts> host_in_rules_{};
+  std::array<std::array<ChannelRule, 5>, kHosts> host_out_rules_{};
+  std::array<ChannelRule, 5> mem_rules_{};
+  std::array<ChannelRule, 5> fw_rules_{};
+
+  // channel serials for the observer
+  std::array<std::array<uint64_t, 5>, kHosts> host_in_serial_{};
+  std::array<std::array<uint64_t, 5>, kHosts> host_out_serial_{};
+  std::array<uint64_t, 5> mem_serial_{};
+  std::array<uint64_t, 5> fw_serial_{};
+};
+
+}  // namespace gdv

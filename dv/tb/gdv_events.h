@@ -1,0 +1,207 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <memory>
+#include <string>
+#include <unordered_map>
+
+namespace gdv {
+
+constexpr int kHosts = 4;
+constexpr int kHostBeatBytes = 32;
+constexpr int kMemBeatBytes = 64;
+constexpr int kFwBeatBytes = 32;
+
+enum class Resp : uint8_t { okay = 0, exokay = 1, slverr = 2, decerr = 3 };
+
+// every event carries the cycle of the clock edge that completed its handshake, counted from the start of
+// the run with reset included. The host field is the host port, or -1 on the memory and firmware ports.
+// serial counts handshakes on that channel of that port since the last global reset, from 0.
+
+struct AddrEvent {
+  uint64_t cycle = 0;
+  int host = -1;
+  uint64_t serial = 0;
+  uint32_t id = 0;
+  uint64_t addr = 0;
+  uint8_t len = 0;
+  uint8_t size = 0;
+  uint8_t burst = 0;
+  // bar on the host slave, persistent bit on memory AW, zero elsewhere
+  uint8_t user = 0;
+};
+
+struct WideWEvent {
+  uint64_t cycle = 0;
+  int host = -1;
+  uint64_t serial = 0;
+  std::array<uint8_t, kHostBeatBytes> data{};
+  uint32_t strb = 0;
+  bool last = false;
+};
+
+struct WideREvent {
+  uint64_t cycle = 0;
+  int host = -1;
+  uint64_t serial = 0;
+  uint32_t id = 0;
+  std::array<uint8_t, kHostBeatBytes> data{};
+  Resp resp = Resp::okay;
+  bool last = false;
+};
+
+struct MemWEvent {
+  uint64_t cycle = 0;
+  uint64_t serial = 0;
+  std::array<uint8_t, kMemBeatBytes> data{};
+  uint64_t strb = 0;
+  bool last = false;
+};
+
+struct MemREvent {
+  uint64_t cycle = 0;
+  uint64_t serial = 0;
+  uint32_t id = 0;
+  std::array<uint8_t, kMemBeatBytes> data{};
+  Resp resp = Resp::okay;
+  bool last = false;
+};
+
+struct BEvent {
+  uint64_t cycle = 0;
+  int host = -1;
+  uint64_t serial = 0;
+  uint32_t id = 0;
+  Resp resp = Resp::okay;
+};
+
+// one completed APB transfer, reported at the edge where pready was sampled high
+struct ApbEvent {
+  uint64_t cycle = 0;
+  uint16_t addr = 0;
+  bool write = false;
+  uint32_t wdata = 0;
+  uint8_t strb = 0;
+  uint8_t prot = 0;
+  uint32_t rdata = 0;
+  bool slverr = false;
+};
+
+// first cycle the new level of host_link_up is sampled
+struct LinkEvent {
+  uint64_t cycle = 0;
+  int host = 0;
+  bool up = false;
+};
+
+// asserted in the first cycle rst_n is sampled low, released in the first cycle it is sampled high again
+struct ResetEvent {
+  uint64_t cycle = 0;
+  bool asserted = false;
+};
+
+// protected image of the fabric, holding only bytes of persistent writes whose B has been sent. Each byte
+// keeps the serial of the memory AW that last wrote it.
+class PersistImage {
+ public:
+  struct Line {
+    std::array<uint8_t, kMemBeatBytes> data{};
+    std::array<uint64_t, kMemBeatBytes> writer{};
+    uint64_t valid = 0;
+  };
+
+  void write(uint64_t addr, uint8_t value, uint64_t writer) {
+    Line& line = lines_[addr / kMemBeatBytes];
+    const int offset = static_cast<int>(addr % kMemBeatBytes);
+    line.data[offset] = value;
+    line.writer[offset] = writer;
+    line.valid |= uint64_t{1} << offset;
+  }
+
+  bool read(uint64_t addr, uint8_t* value, uint64_t* writer) const {
+    auto found = lines_.find(addr / kMemBeatBytes);
+    if (found == lines_.end()) return false;
+    const int offset = static_cast<int>(addr % kMemBeatBytes);
+    if (!((found->second.valid >> offset) & 1)) return false;
+    if (value) *value = found->second.data[offset];
+    if (writer) *writer = found->second.writer[offset];
+    return true;
+  }
+
+  void clear() { lines_.clear(); }
+  const std::unordered_map<uint64_t, Line>& lines() const { return lines_; }
+
+ private:
+  std::unordered_map<uint64_t, Line> lines_;
+};
+
+// power-fail snapshot at the end of a cycle, with an image that is only valid during the call
+struct SnapshotEvent {
+  uint64_t cycle = 0;
+  const PersistImage* image = nullptr;
+};
+
+// contents of memory that was never written, so that reads of it can be predicted
+inline uint8_t fabric_initial_byte(uint64_t addr) {
+  uint64_t x = addr * 0x9E3779B97F4A7C15ull;
+  x ^= x >> 29;
+  return static_cast<uint8_t>(x ^ (x >> 17));
+}
+
+inline uint8_t host_initial_byte(int host, uint64_t addr) {
+  return static_cast<uint8_t>(fabric_initial_byte(addr ^ (uint64_t(host + 1) << 56)) ^ 0x5A);
+}
+
+// events of one cycle are reported in this order: reset, link, APB, the slave AW, AR, W, B and R of each host
+// in turn, the memory port AW, W, B, AR and R, the master AW, W, B, AR and R of each host in turn, the firmware
+// port AW, W, B, AR and R, and the snapshot last.
+class Observer {
+ public:
+  virtual ~Observer() = default;
+
+  virtual void on_reset(const ResetEvent&) {}
+  virtual void on_link(const LinkEvent&) {}
+  virtual void on_apb(const ApbEvent&) {}
+
+  // host slave (hin_*)
+  virtual void on_host_in_aw(const AddrEvent&) {}
+  virtual void on_host_in_w(const WideWEvent&) {}
+  virtual void on_host_in_b(const BEvent&) {}
+  virtual void on_host_in_ar(const AddrEvent&) {}
+  virtual void on_host_in_r(const WideREvent&) {}
+
+  // host master (hout_*)
+  virtual void on_host_out_aw(const AddrEvent&) {}
+  virtual void on_host_out_w(const WideWEvent&) {}
+  virtual void on_host_out_b(const BEvent&) {}
+  virtual void on_host_out_ar(const AddrEvent&) {}
+  virtual void on_host_out_r(const WideREvent&) {}
+
+  // memory master (mem_*)
+  virtual void on_mem_aw(const AddrEvent&) {}
+  virtual void on_mem_w(const MemWEvent&) {}
+  virtual void on_mem_b(const BEvent&) {}
+  virtual void on_mem_ar(const AddrEvent&) {}
+  virtual void on_mem_r(const MemREvent&) {}
+
+  // firmware slave (fw_*)
+  virtual void on_fw_aw(const AddrEvent&) {}
+  virtual void on_fw_w(const WideWEvent&) {}
+  virtual void on_fw_b(const BEvent&) {}
+  virtual void on_fw_ar(const AddrEvent&) {}
+  virtual void on_fw_r(const WideREvent&) {}
+
+  virtual void on_snapshot(const SnapshotEvent&) {}
+
+  // after the last cycle of a test, with every port idle
+  virtual void on_end(uint64_t /*cycle*/) {}
+
+  // first mismatch found so far, empty while none
+  virtual std::string first_error() const { return {}; }
+};
+
+// provided by the reference model
+std::unique_ptr<Observer> make_reference_model();
+
+}  // namespace gdv

@@ -1,0 +1,1079 @@
+#include "gdv_tests.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <functional>
+
+#include "gdv_env.h"
+
+namespace gdv {
+
+namespace {
+
+constexpr int kWindowSizeLog2 = 20;
+constexpr uint64_t kClockPeriodPs = 1876;
+
+std::string format(const char* pattern, double value) {
+  char text[64];
+  std::snprintf(text, sizeof text, pattern, value);
+  return text;
+}
+
+std::vector<uint8_t> random_bytes(Random& random, size_t count) {
+  std::vector<uint8_t> bytes(count);
+  for (uint8_t& byte : bytes) byte = static_cast<uint8_t>(random.next());
+  return bytes;
+}
+
+// window w of every host: persistent for groups 0-3 (windows 0-3), then plain windows
+void map_windows(Env& env, int host, int count) {
+  for (int window = 0; window < count; ++window) {
+    WindowSetup setup;
+    setup.base = window_base(host, window);
+    setup.size_log2 = kWindowSizeLog2;
+    setup.xlat = window_xlat(host, window);
+    setup.persistent = window < 4;
+    setup.group = window % 4;
+    env.map_window(host, window, setup);
+  }
+}
+
+std::string stuck(Env& env, const std::string& what) {
+  if (!env.error().empty()) return env.error();
+  std::string text = what + ":";
+  for (int host = 0; host < kHosts; ++host) {
+    if (!env.host[host]->idle()) text += " host " + std::to_string(host) + " " + env.host[host]->describe() + ";";
+  }
+  return text;
+}
+
+std::string finish(Env& env) {
+  if (!env.error().empty()) return env.error();
+  env.finish();
+  return env.error();
+}
+
+// host traffic mixing writes, reads and flushes of random size and alignment
+class RandomTraffic {
+ public:
+  RandomTraffic(Env& env, int host, int windows, uint64_t operations)
+      : env_(env), host_(host), windows_(windows), remaining_(operations) {}
+
+  int flush_percent = 3;
+  int sync_percent = 1;
+  int read_percent = 25;
+  int fault_percent = 0;
+  int clear_percent = 0;
+  size_t queue_depth = 6;
+
+  bool done() const { return remaining_ == 0; }
+
+  void top_up() {
+    reap_reads();
+    while (remaining_ > 0 && queued() < queue_depth) {
+      issue();
+      --remaining_;
+    }
+  }
+
+ private:
+  size_t queued() const { return env_.host[host_]->outstanding(); }
+
+  void reap_reads() {
+    for (auto read = reads_.begin(); read != reads_.end();) {
+      if (read->first->done) {
+        read = reads_.erase(read);
+      } else {
+        ++read;
+      }
+    }
+  }
+
+  bool locked(uint64_t first, uint64_t last) const {
+    for (const auto& read : reads_) {
+      if (first <= read.second.second && read.second.first <= last) return true;
+    }
+    return false;
+  }
+
+  void issue() {
+    Random& random = env_.random;
+    const uint32_t id = static_cast<uint32_t>(random.below(8));
+    const int roll = static_cast<int>(random.below(100));
+
+    if (roll < flush_percent) {
+      const uint32_t group = static_cast<uint32_t>(random.below(4));
+      env_.reg_write(host_, reg::kFlushReq, (group << 16) | static_cast<uint32_t>(random.below(0x10000)), id);
+      return;
+    }
+    if (roll < flush_percent + sync_percent) {
+      env_.reg_read(host_, reg::kFlushSync + 4 * static_cast<uint32_t>(random.below(4)), id);
+      return;
+    }
+    if (roll >= 100 - clear_percent) {
+      env_.reg_write(host_, reg::kGroupBase + reg::kGroupStride * static_cast<uint32_t>(random.below(4)) + reg::kGroupErr,
+                     1, id);
+      return;
+    }
+    if (roll < flush_percent + sync_percent + fault_percent) {
+      // an address no window covers
+      env_.host_write(host_, id, window_base(host_, 15) + 0x800000ull + 32 * random.below(64),
+                      random_bytes(random, 32), 2);
+      return;
+    }
+
+    // placement: within one 4 KiB page and at most 256 bytes of lanes
+    const int window = static_cast<int>(random.below(windows_));
+    const uint64_t page = random.below(16);
+    const uint64_t offset = random.below(4096);
+    const uint64_t room = std::min<uint64_t>(4096 - offset, 256 - (offset & 31));
+    const uint64_t length = 1 + random.below(random.chance(0.5) ? room : std::min<uint64_t>(room, 64));
+    const uint64_t addr = window_base(host_, window) + (page << 12) + offset;
+    const uint64_t mem_first = window_xlat(host_, window) + (page << 12) + (offset & ~uint64_t{31});
+    const uint64_t mem_last = window_xlat(host_, window) + (page << 12) + ((offset + length - 1) | 31);
+
+    if (roll < flush_percent + sync_percent + fault_percent + read_percent) {
+      OpPtr op = env_.host_read(host_, id, addr, static_cast<int>(length), 2);
+      reads_.push_back({op, {mem_first, mem_last}});
+      return;
+    }
+    if (locked(mem_first, mem_last)) {
+      OpPtr op = env_.host_read(host_, id, addr, static_cast<int>(length), 2);
+      reads_.push_back({op, {mem_first, mem_last}});
+      return;
+    }
+    env_.host_write(host_, id, addr, random_bytes(random, length), 2);
+  }
+
+  Env& env_;
+  int host_;
+  int windows_;
+  uint64_t remaining_;
+  std::vector<std::pair<OpPtr, std::pair<uint64_t, uint64_t>>> reads_;
+};
+
+enum class Pattern { aligned_writes, unaligned_writes, reads };
+
+// back-to-back 256-byte requests through window 0
+class Stream {
+ public:
+  Stream(Env& env, int host, Pattern pattern) : env_(env), host_(host), pattern_(pattern) {}
+
+  void top_up() {
+    // reads are not posted, so keep enough of them in flight to cover the memory latency
+    const size_t depth = pattern_ == Pattern::reads ? 48 : 8;
+    while (env_.host[host_]->outstanding() < depth) {
+      const uint64_t addr = window_base(host_, 0) + (next_ % 256) * 256;
+      const uint32_t id = static_cast<uint32_t>(next_ % 4);
+      if (pattern_ == Pattern::reads) {
+        env_.host_read(host_, id, addr, 256, 2);
+      } else {
+        env_.host_write(host_, id, pattern_ == Pattern::aligned_writes ? addr : addr + 0xC0, payload_, 2);
+      }
+      ++next_;
+    }
+  }
+
+ private:
+  Env& env_;
+  int host_;
+  Pattern pattern_;
+  uint64_t next_ = 0;
+  std::vector<uint8_t> payload_ = std::vector<uint8_t>(256, 0xA5);
+};
+
+int host_of_memory(uint64_t addr) { return static_cast<int>(addr >> 40) - 1; }
+
+void set_weights(Env& env, const std::array<uint32_t, kHosts>& weights) {
+  for (int host = 0; host < kHosts; ++host) env.apb_write(reg::kApbDrrWeight + 4 * host, weights[host]);
+}
+
+// directed tests
+
+std::string test_smoke(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  map_windows(env, 0, 1);
+  if (!env.error().empty()) return env.error();
+
+  const uint16_t window = reg::kApbHostBase;
+  const uint32_t attr = env.apb_read(window + reg::kApbWinAttr);
+  if (attr != 0x207) return "window 0 ATTR reads " + std::to_string(attr) + " after writing 0x207";
+  if ((env.apb_read(window + reg::kApbWinEn) & 1) != 1) return "WIN_EN bit 0 not set";
+
+  if (env.reg_read_wait(0, reg::kId) != reg::kBlockId && env.error().empty()) return "ID register mismatch";
+
+  const std::vector<uint8_t> payload = random_bytes(env.random, 64);
+  OpPtr write = env.host_write(0, 3, window_base(0, 0) + 0x1040, payload);
+  if (!env.wait_op(write)) return env.error();
+  OpPtr read = env.host_read(0, 4, window_base(0, 0) + 0x1040, 64);
+  if (!env.wait_op(read)) return env.error();
+  if (read->rdata.size() < payload.size()) return "read back returned " + std::to_string(read->rdata.size()) + " bytes";
+  for (size_t byte = 0; byte < payload.size(); ++byte) {
+    if (read->rdata[byte] != payload[byte]) return "read back differs at byte " + std::to_string(byte);
+  }
+  return finish(env);
+}
+
+std::string test_flush_record(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  map_windows(env, 0, 4);
+  env.setup_group(0, 1, 0);
+  if (!env.error().empty()) return env.error();
+
+  // a 4 KiB record copied through window 1 (group 1), then FLUSH_REQ
+  for (int chunk = 0; chunk < 16; ++chunk) {
+    env.host_write(0, chunk % 4, window_base(0, 1) + 0x2000 + chunk * 256, random_bytes(env.random, 256));
+  }
+  env.reg_write(0, reg::kFlushReq, (1u << 16) | 0x2A);
+  if (!env.run_until([&] { return env.scoreboard.messages(0, 1) == 1; }, 20000))
+    return env.error().empty() ? "no record and message for the first flush" : env.error();
+  if (env.scoreboard.last_record_status(0, 1) != 1) return "first flush did not report success";
+
+  // an empty flush right behind
+  env.reg_write(0, reg::kFlushReq, (1u << 16) | 0x2B);
+  if (!env.run_until([&] { return env.scoreboard.messages(0, 1) == 2; }, 20000))
+    return env.error().empty() ? "no record and message for the empty flush" : env.error();
+
+  const uint32_t seq = env.reg_read_wait(0, reg::kGroupBase + reg::kGroupStride + reg::kGroupSeq);
+  if (seq != 0x00020002u && env.error().empty())
+    return "GRP_SEQ reads " + std::to_string(seq) + ", expected assigned 2 and completed 2";
+  if (env.scoreboard.records(0, 1) != 2) return "expected two records";
+  return finish(env);
+}
+
+std::string test_flush_sync(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  map_windows(env, 1, 4);
+  env.setup_group(1, 2, 0);
+  if (!env.error().empty()) return env.error();
+
+  for (int chunk = 0; chunk < 8; ++chunk) {
+    env.host_write(1, 5, window_base(1, 2) + chunk * 256 + 0x40, random_bytes(env.random, 200));
+  }
+  OpPtr sync = env.reg_read(1, reg::kFlushSync + 4 * 2, 9);
+  if (!env.wait_op(sync)) return env.error();
+  const uint32_t first = Env::read_word(sync);
+  if (first != 0x00010001u && env.error().empty()) return "first FLUSH_SYNC returned " + std::to_string(first);
+
+  // FLUSH_REQ and FLUSH_SYNC share the sequence
+  env.host_write(1, 5, window_base(1, 2) + 0x8000, random_bytes(env.random, 256));
+  env.reg_write(1, reg::kFlushReq, (2u << 16) | 0x77);
+  env.host_write(1, 6, window_base(1, 2) + 0x9000, random_bytes(env.random, 96));
+  OpPtr second = env.reg_read(1, reg::kFlushSync + 4 * 2, 9);
+  if (!env.wait_op(second)) return env.error();
+  if (Env::read_word(second) != 0x00010003u && env.error().empty())
+    return "second FLUSH_SYNC returned " + std::to_string(Env::read_word(second)) + ", expected sequence 3";
+  if (env.scoreboard.records(1, 2) != 1 && env.error().empty()) return "FLUSH_REQ between the syncs left no record";
+
+  // a sync on a group with nothing written completes at once
+  OpPtr empty = env.reg_read(1, reg::kFlushSync + 4 * 3, 10);
+  if (!env.wait_op(empty, 200)) return env.error();
+  if (Env::read_word(empty) != 0x00010001u && env.error().empty()) return "empty FLUSH_SYNC did not return sequence 1";
+  return finish(env);
+}
+
+std::string test_faults(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  const int host = 2;
+  map_windows(env, host, 1);
+  WindowSetup read_only;
+  read_only.base = window_base(host, 1);
+  read_only.size_log2 = kWindowSizeLog2;
+  read_only.xlat = window_xlat(host, 1);
+  read_only.write = false;
+  env.map_window(host, 1, read_only);
+  if (!env.error().empty()) return env.error();
+
+  // one access per cause, each answered with SLVERR, in turn so that the queue order is known
+  OpPtr fixed = make_read(0x23, window_base(host, 0) + 0x200, 64, 2);
+  fixed->burst = 0;
+  std::vector<std::function<OpPtr()>> accesses = {
+      [&] { return env.host_write(host, 0x21, window_base(host, 3) + 0x40, random_bytes(env.random, 64)); },
+      [&] { return env.host_write(host, 0x22, window_base(host, 1) + 0x100, random_bytes(env.random, 32)); },
+      [&] {
+        env.host[host]->submit(fixed);
+        return fixed;
+      },
+      [&] { return env.host_write(host, 0x24, reg::kScratchpad + 4, {0x11, 0x22}, 0); },
+      [&] { return env.reg_read(host, 0xF00, 0x25); },
+      [&] { return env.host_read(host, 0x26, window_base(host, 0) + 0xFE0, 64, 2); },
+  };
+  std::vector<OpPtr> refused;
+  for (const auto& access : accesses) {
+    refused.push_back(access());
+    if (!env.wait_op(refused.back())) return env.error();
+  }
+  if (!env.error().empty()) return env.error();
+
+  // the queue holds exactly these records, oldest first
+  std::deque<FaultRecord> expected = env.scoreboard.faults(host);
+  const uint32_t count = env.reg_read_wait(host, reg::kFaultCount);
+  if (count != expected.size() && env.error().empty())
+    return "FAULT_COUNT reads " + std::to_string(count) + ", expected " + std::to_string(expected.size());
+  while (!expected.empty()) {
+    const FaultRecord record = expected.front();
+    expected.pop_front();
+    uint32_t words[4];
+    for (int word = 0; word < 4; ++word) words[word] = env.reg_read_wait(host, reg::kFaultHead + 4 * word);
+    const uint32_t info = record.id | (uint32_t(record.len) << 8) | (uint32_t(record.bar) << 16) |
+                          (uint32_t(record.write) << 19) | (uint32_t(record.cause) << 20) |
+                          (uint32_t(record.size) << 24) | (uint32_t(record.burst) << 28);
+    if (words[0] != static_cast<uint32_t>(record.addr) || words[1] != static_cast<uint32_t>(record.addr >> 32) ||
+        words[2] != info || words[3] != 0) {
+      char text[160];
+      std::snprintf(text, sizeof text, "fault record %08x %08x %08x %08x, expected %08x %08x %08x 00000000",
+                    words[0], words[1], words[2], words[3], static_cast<uint32_t>(record.addr),
+                    static_cast<uint32_t>(record.addr >> 32), info);
+      return text;
+    }
+    env.reg_write(host, reg::kFaultPop, 1);
+  }
+  if (env.reg_read_wait(host, reg::kFaultCount) != 0 && env.error().empty()) return "fault queue not empty after pops";
+
+  // no other host sees them
+  for (int other = 0; other < kHosts; ++other) {
+    if (other == host) continue;
+    if (env.reg_read_wait(other, reg::kFaultCount) != 0 && env.error().empty())
+      return "host " + std::to_string(other) + " sees fault records of host " + std::to_string(host);
+  }
+  const uint32_t counted = env.apb_read(reg::kApbHostBase + host * reg::kApbHostStride + 0x210);
+  if (counted != refused.size() && env.error().empty())
+    return "FAULT_CNT reads " + std::to_string(counted) + ", expected " + std::to_string(refused.size());
+  return finish(env);
+}
+
+std::string test_doorbell(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  map_windows(env, 0, 1);
+
+  // host 1 reads host 0's memory through its window 1
+  WindowSetup peer;
+  peer.base = window_base(1, 1);
+  peer.size_log2 = kWindowSizeLog2;
+  peer.xlat = window_xlat(0, 0);
+  peer.write = false;
+  peer.persistent = false;
+  env.map_window(1, 1, peer);
+
+  // doorbell vector of host 1, bits of host 0 unmasked
+  const uint32_t entry = reg::kMsixTable + 4 * reg::kMsixStride;
+  env.reg_write(1, entry + 0x0, static_cast<uint32_t>(msix_address(1, 4)));
+  env.reg_write(1, entry + 0x4, static_cast<uint32_t>(msix_address(1, 4) >> 32));
+  env.reg_write(1, entry + 0x8, msix_data(1, 4));
+  env.reg_write(1, entry + 0xC, 0);
+  if (!env.wait_op(env.reg_write(1, reg::kDoorbell + 0x10, 0xFF))) return env.error();
+  if (!env.error().empty()) return env.error();
+
+  // data, then the doorbell behind it
+  for (int chunk = 0; chunk < 16; ++chunk) {
+    env.host_write(0, chunk % 4, window_base(0, 0) + 0x3000 + chunk * 256, random_bytes(env.random, 256));
+  }
+  env.reg_write(0, reg::kDoorbell + 0x20 + 4 * 1, 0x01);
+
+  // the peer polls, then reads the data
+  uint32_t doorbell = 0;
+  for (int poll = 0; poll < 400 && !(doorbell & 1); ++poll) {
+    doorbell = env.reg_read_wait(1, reg::kDoorbell);
+    if (!env.error().empty()) return env.error();
+  }
+  if (doorbell != 0x01) return "DB of host 1 reads " + std::to_string(doorbell) + ", expected 0x1";
+  std::vector<OpPtr> reads;
+  for (int chunk = 0; chunk < 16; ++chunk) {
+    reads.push_back(env.host_read(1, chunk % 8, window_base(1, 1) + 0x3000 + chunk * 256, 256));
+  }
+  for (const OpPtr& read : reads) {
+    if (!env.wait_op(read)) return env.error();
+  }
+  if (!env.run_until([&] { return env.scoreboard.messages(1, 4) == 1; }, 2000))
+    return env.error().empty() ? "no doorbell message on host 1" : env.error();
+  env.reg_write(1, reg::kDoorbell + 0x4, 0x01);
+  if (env.reg_read_wait(1, reg::kDoorbell) != 0 && env.error().empty()) return "DB_CLR left the bit set";
+
+  // scratchpads are shared with firmware
+  env.reg_write(2, reg::kScratchpad + 4 * 5, 0x5C5C0005u);
+  env.reg_read_wait(2, reg::kScratchpad + 4 * 5);
+  const uint32_t seen = env.apb_read(reg::kApbScratchpad + 4 * 5);
+  if (seen != 0x5C5C0005u && env.error().empty()) return "APB reads SPAD[5] as " + std::to_string(seen);
+  env.apb_write(reg::kApbScratchpad + 4 * 6, 0xABCD0006u);
+  const uint32_t peer_seen = env.reg_read_wait(3, reg::kScratchpad + 4 * 6);
+  if (peer_seen != 0xABCD0006u && env.error().empty()) return "host 3 reads SPAD[6] as " + std::to_string(peer_seen);
+  return finish(env);
+}
+
+std::string test_window_reprogram(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  const int host = 2;
+  const int window = 3;
+  map_windows(env, host, 4);
+  if (!env.error().empty()) return env.error();
+  const uint16_t block = reg::kApbHostBase + host * reg::kApbHostStride;
+  const uint16_t entry = block + window * reg::kApbWinStride;
+
+  // traffic through the window, all of it past lookup
+  std::vector<OpPtr> traffic;
+  for (int chunk = 0; chunk < 24; ++chunk) {
+    traffic.push_back(env.host_write(host, chunk % 4, window_base(host, window) + chunk * 256, random_bytes(env.random, 256)));
+  }
+  traffic.push_back(env.host_read(host, 7, window_base(host, window) + 0x100, 128));
+  if (!env.run_until([&] { return traffic.back()->accepted; }, 2000)) return "traffic not accepted";
+  env.run(4);
+
+  // enabled window: reprogramming is refused
+  ApbOpPtr refused = env.apb(entry + reg::kApbWinXlatLo, true, 0x12345000u);
+  if (!env.run_until([&] { return refused->done; }, 100)) return "APB write not answered";
+  if (!refused->slverr) return "WIN_XLAT_LO write to an enabled window did not get PSLVERR";
+
+  // disable, drain, reprogram, enable
+  env.apb_write(block + reg::kApbWinClrEn, 1u << window);
+  bool seen_busy = false;
+  uint32_t busy = 1u << window;
+  for (int poll = 0; poll < 2000 && (busy >> window) & 1; ++poll) {
+    busy = env.apb_read(block + reg::kApbWinBusy);
+    if ((busy >> window) & 1) seen_busy = true;
+    if (!env.error().empty()) return env.error();
+  }
+  if ((busy >> window) & 1) return "WIN_BUSY never drained";
+  if (!seen_busy) return "WIN_BUSY was clear with writes still waiting for B";
+  for (const OpPtr& op : traffic) {
+    if (!op->done) return "WIN_BUSY clear while a request of the window is unanswered";
+  }
+
+  OpPtr missed = env.host_write(host, 1, window_base(host, window) + 0x40, random_bytes(env.random, 32));
+  if (!env.wait_op(missed)) return env.error();
+
+  WindowSetup moved;
+  moved.base = window_base(host, window);
+  moved.size_log2 = 16;
+  moved.xlat = window_xlat(host, 9);
+  moved.group = 1;
+  env.map_window(host, window, moved);
+  for (int chunk = 0; chunk < 8; ++chunk) {
+    env.host_write(host, chunk % 4, window_base(host, window) + 0x800 + chunk * 64, random_bytes(env.random, 64));
+  }
+  OpPtr check = env.host_read(host, 5, window_base(host, window) + 0x800, 256);
+  if (!env.wait_op(check)) return env.error();
+  return finish(env);
+}
+
+std::string test_group_error(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  map_windows(env, 0, 2);
+  env.setup_group(0, 0, 0);
+  if (!env.error().empty()) return env.error();
+  env.scoreboard.persistent_errors_expected = true;
+
+  // writes at pages 0 and 2 of window 0 and page 5 of window 1 fail on memory B
+  const uint64_t memory = window_xlat(0, 0);
+  const uint64_t other = window_xlat(0, 1);
+  env.fabric->fail_b = [memory, other](const MemWrite& write) {
+    const uint64_t page = (write.addr - memory) >> 12;
+    return page == 0 || page == 2 || write.addr - other == (5ull << 12);
+  };
+
+  uint32_t tag = 0;
+  auto flush_after_write = [&](uint64_t page, bool clear_first) -> std::string {
+    if (clear_first) env.reg_write(0, reg::kGroupBase + reg::kGroupErr, 1);
+    env.host_write(0, 1, window_base(0, 0) + (page << 12), random_bytes(env.random, 256));
+    const uint64_t records = env.scoreboard.records(0, 0);
+    env.reg_write(0, reg::kFlushReq, ++tag);
+    if (!env.run_until([&] { return env.scoreboard.records(0, 0) > records; }, 5000))
+      return env.error().empty() ? "flush " + std::to_string(tag) + " left no record" : env.error();
+    return {};
+  };
+  auto expect_status = [&](uint32_t status) -> std::string {
+    if (!env.error().empty()) return env.error();
+    if (env.scoreboard.last_record_status(0, 0) != status)
+      return "flush " + std::to_string(tag) + " reports status " +
+             std::to_string(env.scoreboard.last_record_status(0, 0)) + ", expected " + std::to_string(status);
+    return {};
+  };
+  std::string result;
+
+  // error, then a clear with no flush pending
+  if (!(result = flush_after_write(0, false)).empty() || !(result = expect_status(2)).empty()) return result;
+  if (env.reg_read_wait(0, reg::kGroupBase + reg::kGroupErr) != 1 && env.error().empty()) return "GRP_ERR not set";
+  if (!(result = flush_after_write(1, true)).empty() || !(result = expect_status(1)).empty()) return result;
+  if (env.reg_read_wait(0, reg::kGroupBase + reg::kGroupErr) != 0 && env.error().empty()) return "GRP_ERR not cleared";
+
+  // a clear recorded while flush 3 waits for its failing write: flush 3 fails on its own epoch, and flush 4 fails
+  // because that error arrived after the clear was recorded
+  env.host_write(0, 1, window_base(0, 0) + (2ull << 12), random_bytes(env.random, 256));
+  env.reg_write(0, reg::kFlushReq, ++tag);
+  env.reg_write(0, reg::kGroupBase + reg::kGroupErr, 1);
+  const uint64_t records = env.scoreboard.records(0, 0);
+  if (!env.run_until([&] { return env.scoreboard.records(0, 0) > records; }, 5000))
+    return env.error().empty() ? "flush 3 left no record" : env.error();
+  if (!(result = expect_status(2)).empty()) return result;
+  if (!(result = flush_after_write(3, false)).empty() || !(result = expect_status(2)).empty()) return result;
+
+  // group 1: an error in epoch 1 arrives after the empty epoch 2 has drained, and both flushes report it
+  env.setup_group(0, 1, 0);
+  const uint64_t group_records = env.scoreboard.records(0, 1);
+  env.host_write(0, 2, window_base(0, 1) + (5ull << 12), random_bytes(env.random, 128));
+  env.reg_write(0, reg::kFlushReq, (1u << 16) | 0x51);
+  env.reg_write(0, reg::kFlushReq, (1u << 16) | 0x52);
+  if (!env.run_until([&] { return env.scoreboard.records(0, 1) >= group_records + 2; }, 5000))
+    return env.error().empty() ? "group 1 flushes left no records" : env.error();
+  if (env.scoreboard.last_record_status(0, 1) != 2 && env.error().empty())
+    return "the empty flush behind a failed epoch reports success";
+  return finish(env);
+}
+
+std::string test_msix_pending(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  map_windows(env, 3, 4);
+  env.setup_group(3, 2, 0, false);
+  if (!env.error().empty()) return env.error();
+
+  // masked: the record goes out, the message becomes pending
+  env.host_write(3, 0, window_base(3, 2) + 0x500, random_bytes(env.random, 100));
+  env.reg_write(3, reg::kFlushReq, (2u << 16) | 0x99);
+  if (!env.run_until([&] { return env.scoreboard.records(3, 2) == 1; }, 5000))
+    return env.error().empty() ? "no record" : env.error();
+  env.run(100);
+  if (env.scoreboard.messages(3, 2) != 0) return "message sent while masked";
+  const uint32_t pending = env.reg_read_wait(3, reg::kMsixPba);
+  if (pending != (1u << 2) && env.error().empty()) return "MSIX_PBA reads " + std::to_string(pending) + ", expected 0x4";
+
+  // unmasking sends it and clears the bit
+  env.reg_write(3, reg::kMsixTable + 2 * reg::kMsixStride + 0xC, 0);
+  if (!env.run_until([&] { return env.scoreboard.messages(3, 2) == 1; }, 2000))
+    return env.error().empty() ? "no message after unmask" : env.error();
+  if (env.reg_read_wait(3, reg::kMsixPba) != 0 && env.error().empty()) return "MSIX_PBA not cleared by the message";
+  return finish(env);
+}
+
+std::string test_link_down(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  for (int host = 0; host < kHosts; ++host) map_windows(env, host, 4);
+  for (int host = 0; host < kHosts; ++host) env.setup_group(host, 0, 0);
+  if (!env.error().empty()) return env.error();
+  env.scoreboard.persistent_errors_expected = true;
+
+  // host 1 streams writes into group 0 behind a first flush, the others run random traffic
+  const int victim = 1;
+  for (int chunk = 0; chunk < 8; ++chunk) {
+    env.host_write(victim, chunk % 4, window_base(victim, 0) + chunk * 256, random_bytes(env.random, 256));
+  }
+  env.reg_write(victim, reg::kFlushReq, 0x1);
+  std::vector<std::unique_ptr<RandomTraffic>> traffic;
+  for (int host = 0; host < kHosts; ++host) {
+    if (host != victim) traffic.push_back(std::make_unique<RandomTraffic>(env, host, 4, 400));
+  }
+  uint64_t next = 8;
+  env.on_cycle = [&] {
+    for (auto& source : traffic) source->top_up();
+    while (env.host[victim]->outstanding() < 6) {
+      // every other write crosses a 256-byte boundary, never a page
+      const uint64_t offset = (next % 16 == 15) ? 0 : 0x40 * (next & 1);
+      env.host_write(victim, next % 4, window_base(victim, 0) + (next % 64) * 256 + offset,
+                     random_bytes(env.random, 200));
+      if (next % 5 == 0) env.host_read(victim, 6, window_base(victim, 0) + ((next + 32) % 64) * 256, 64);
+      ++next;
+    }
+  };
+
+  // drop the link in the middle of a burst
+  env.run(300 + env.random.below(200));
+  if (!env.run_until([&] { return env.host[victim]->mid_burst(); }, 2000)) return "no burst in progress to cut";
+  env.set_link(victim, false);
+  env.run(40 + env.random.below(40));
+  if (!env.error().empty()) return env.error();
+  env.set_link(victim, true);
+  env.run(2);
+
+  // let the memory side drain, so that the drops have retired before the new driver starts
+  env.on_cycle = nullptr;
+  if (!env.run_until([&] { return env.idle(); }, 20000)) return stuck(env, "ports did not drain after the link came back");
+  env.on_cycle = [&] {
+    for (auto& source : traffic) source->top_up();
+  };
+
+  // the register file is back to reset values, the windows are kept
+  if (env.reg_read_wait(victim, reg::kGroupBase + reg::kRecordLo) != 0 && env.error().empty())
+    return "GRP_RECORD_LO survived the link-down";
+  if (env.reg_read_wait(victim, reg::kMsixTable + 0xC) != 1 && env.error().empty())
+    return "MSI-X vector 0 not masked after the link-down";
+  if ((env.apb_read(reg::kApbHostBase + victim * reg::kApbHostStride + reg::kApbWinEn) & 0xF) != 0xF &&
+      env.error().empty())
+    return "windows of host 1 lost their enables";
+
+  // the new driver clears GRP_ERR: the first flush still reports error if it covers a dropped write
+  env.setup_group(victim, 0, 0);
+  env.reg_write(victim, reg::kGroupBase + reg::kGroupErr, 1);
+  env.host_write(victim, 2, window_base(victim, 0) + 0x8000, random_bytes(env.random, 256));
+  const uint64_t before = env.scoreboard.records(victim, 0);
+  env.reg_write(victim, reg::kFlushReq, 0x2);
+  if (!env.run_until([&] { return env.scoreboard.records(victim, 0) > before; }, 5000))
+    return env.error().empty() ? "no record after the link came back" : env.error();
+  run.figures.push_back("persistent writes dropped at the link-down: " +
+                        std::to_string(env.scoreboard.dropped_writes(victim, 0)));
+  const uint32_t expected = env.scoreboard.dropped_writes(victim, 0) ? 2 : 1;
+  if (env.scoreboard.last_record_status(victim, 0) != expected && env.error().empty())
+    return "first flush after the link-down reports status " +
+           std::to_string(env.scoreboard.last_record_status(victim, 0)) + ", expected " + std::to_string(expected) +
+           " with " + std::to_string(env.scoreboard.dropped_writes(victim, 0)) + " dropped writes";
+
+  env.host_write(victim, 2, window_base(victim, 0) + 0x9000, random_bytes(env.random, 256));
+  const uint64_t records = env.scoreboard.records(victim, 0);
+  env.reg_write(victim, reg::kFlushReq, 0x3);
+  if (!env.run_until([&] { return env.scoreboard.records(victim, 0) > records; }, 5000))
+    return env.error().empty() ? "no record for the second flush" : env.error();
+  if (env.scoreboard.last_record_status(victim, 0) != 1 && env.error().empty())
+    return "second flush after the link-down reports error";
+  if (!env.run_until([&] {
+        return std::all_of(traffic.begin(), traffic.end(), [](const auto& source) { return source->done(); });
+      }, 200000))
+    return stuck(env, "traffic of the other hosts did not finish");
+  env.on_cycle = nullptr;
+  return finish(env);
+}
+
+std::string test_outbound(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  const int host = 2;
+  const int window = 1;
+  const uint64_t firmware_base = 0x00A000000000ull;
+  const uint64_t host_base = 0x0000007700000000ull;
+
+  // outbound window (2, 1): 64 KiB of firmware space onto host 2 memory
+  const uint16_t entry = 0x2000 + 0x20 * (8 * host + window);
+  env.apb_write(entry + 0x0, static_cast<uint32_t>(firmware_base) & 0xFFFFF000u);
+  env.apb_write(entry + 0x4, static_cast<uint32_t>(firmware_base >> 32) & 0xFFFF);
+  env.apb_write(entry + 0x8, 16);
+  env.apb_write(entry + 0xC, static_cast<uint32_t>(host_base) & 0xFFFFF000u);
+  env.apb_write(entry + 0x10, static_cast<uint32_t>(host_base >> 32));
+  const uint16_t control = 0x2400 + 0x10 * host;
+  env.apb_write(control + 0x4, 1u << window);
+  if (!env.error().empty()) return env.error();
+
+  // a 256-byte write lands translated, with the firmware ID
+  const std::vector<uint8_t> payload = random_bytes(env.random, 256);
+  std::vector<std::pair<uint64_t, uint8_t>> bytes;
+  for (size_t index = 0; index < payload.size(); ++index) bytes.emplace_back(host_base + 0x1200 + index, payload[index]);
+  env.scoreboard.expect_outbound(host, 0x33, bytes);
+  OpPtr write = make_write(0x33, firmware_base + 0x1200, payload, 0);
+  env.firmware->submit(write);
+  if (!env.wait_op(write, 5000)) return env.error();
+  if (write->bresp != Resp::okay) return "firmware write got B " + std::to_string(static_cast<int>(write->bresp));
+
+  // read back through the window
+  OpPtr read = make_read(0x34, firmware_base + 0x1200, 256, 0);
+  env.firmware->submit(read);
+  if (!env.wait_op(read, 5000)) return env.error();
+  for (size_t index = 0; index < payload.size(); ++index) {
+    if (read->rresp[index / 32] != Resp::okay || read->rdata[index] != payload[index])
+      return "firmware read back differs at byte " + std::to_string(index);
+  }
+
+  // a miss is refused and recorded
+  OpPtr missed = make_write(0x35, firmware_base + 0x100000, random_bytes(env.random, 64), 0);
+  env.firmware->submit(missed);
+  if (!env.wait_op(missed, 5000)) return env.error();
+  if (missed->bresp != Resp::slverr) return "firmware write outside every outbound window did not get SLVERR";
+  if (env.apb_read(0x0020) != 1 && env.error().empty()) return "OUT_MISS not set";
+  if (env.apb_read(0x0024) != static_cast<uint32_t>(firmware_base + 0x100000) && env.error().empty())
+    return "OUT_MISS_ADDR_LO does not hold the refused address";
+
+  // a host error disables the window
+  env.host_memory[host]->b_error = 1.0;
+  std::vector<std::pair<uint64_t, uint8_t>> failing;
+  const std::vector<uint8_t> small = random_bytes(env.random, 32);
+  for (size_t index = 0; index < small.size(); ++index) failing.emplace_back(host_base + 0x2000 + index, small[index]);
+  env.scoreboard.expect_outbound(host, 0x36, failing);
+  OpPtr faulted = make_write(0x36, firmware_base + 0x2000, small, 0);
+  env.firmware->submit(faulted);
+  if (!env.wait_op(faulted, 5000)) return env.error();
+  env.host_memory[host]->b_error = 0.0;
+  if (faulted->bresp != Resp::slverr) return "host SLVERR not returned to firmware";
+  if (((env.apb_read(control + 0x0) >> window) & 1) && env.error().empty()) return "OUT_EN bit still set after a host error";
+  if (!((env.apb_read(control + 0xC) >> window) & 1) && env.error().empty()) return "OUT_FAULT bit not set";
+  return finish(env);
+}
+
+std::string test_hazard(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  map_windows(env, 0, 1);
+  env.setup_group(0, 0, 0);
+  if (!env.error().empty()) return env.error();
+
+  // one host alone, so every request reaches the ordering point right behind the previous one. A read is
+  // waited for before the line is written again, as a later write may otherwise pass it.
+  for (int round = 0; round < 300; ++round) {
+    const uint64_t line = window_base(0, 0) + 64 * env.random.below(6);
+    switch (env.random.below(6)) {
+      case 0:
+        env.host_write(0, 1, line, random_bytes(env.random, 64));
+        if (!env.wait_op(env.host_read(0, 2, line, 64))) return env.error();
+        break;
+      case 1:
+        env.host_write(0, 1, line, random_bytes(env.random, 64));
+        env.host_write(0, 1, line + 8, random_bytes(env.random, 32));
+        if (!env.wait_op(env.host_read(0, 3, line, 64))) return env.error();
+        break;
+      case 2:
+        env.reg_write(0, reg::kFlushReq, static_cast<uint32_t>(round));
+        env.host_write(0, 1, line, random_bytes(env.random, 64));
+        env.reg_write(0, reg::kFlushReq, static_cast<uint32_t>(round) | 0x8000);
+        break;
+      case 3:
+        env.host_write(0, 1, line, random_bytes(env.random, 64));
+        env.reg_read(0, reg::kFlushSync, 4);
+        break;
+      case 4:
+        env.host_write(0, 1, line, random_bytes(env.random, 64));
+        env.reg_write(0, reg::kFlushReq, static_cast<uint32_t>(round));
+        env.reg_write(0, reg::kFlushReq, static_cast<uint32_t>(round) | 0x4000);
+        break;
+      default:
+        env.host_write(0, 1, line, random_bytes(env.random, 64));
+        for (int flush = 0; flush < 6; ++flush) env.reg_write(0, reg::kFlushReq, static_cast<uint32_t>(flush));
+        break;
+    }
+    if (env.random.chance(0.2)) env.run(env.random.range(1, 400));
+  }
+  return finish(env);
+}
+
+std::string random_traffic(TestRun& run, bool errors) {
+  Env env(run.seed, run.argc, run.argv);
+  env.snapshot_rate = 0.002;
+  env.start();
+  for (int host = 0; host < kHosts; ++host) map_windows(env, host, 6);
+  for (int host = 0; host < kHosts; ++host) {
+    for (int group = 0; group < kGroups; ++group) {
+      env.setup_group(host, group, static_cast<uint16_t>(env.random.chance(0.5) ? 0 : env.random.below(64)));
+    }
+  }
+  if (!env.error().empty()) return env.error();
+
+  for (int host = 0; host < kHosts; ++host) {
+    env.host[host]->b_ready = 0.7;
+    env.host[host]->r_ready = 0.7;
+    env.host[host]->w_gap = 0.1;
+    env.host[host]->address_gap = 0.1;
+    env.host_memory[host]->aw_ready = 0.6;
+    env.host_memory[host]->w_ready = 0.6;
+    env.host_memory[host]->b_error = 0.05;
+  }
+  env.fabric->r_latency_min = 20;
+  env.fabric->r_latency_max = 300;
+  env.fabric->interleave_reads = env.random.chance(0.5);
+  env.fabric->aw_ready = 0.8;
+  env.fabric->w_ready = 0.8;
+  env.fabric->ar_ready = 0.8;
+  if (errors) {
+    env.fabric->b_error = 0.02;
+    env.fabric->r_error = 0.01;
+    env.scoreboard.persistent_errors_expected = true;
+    env.scoreboard.read_errors_expected = true;
+  }
+
+  std::vector<std::unique_ptr<RandomTraffic>> traffic;
+  for (int host = 0; host < kHosts; ++host) {
+    traffic.push_back(std::make_unique<RandomTraffic>(env, host, 6, 1500));
+    traffic.back()->fault_percent = 2;
+    if (errors) traffic.back()->clear_percent = 2;
+  }
+  env.on_cycle = [&] {
+    for (auto& source : traffic) source->top_up();
+  };
+  const bool done = env.run_until(
+      [&] {
+        return std::all_of(traffic.begin(), traffic.end(), [](const auto& source) { return source->done(); });
+      },
+      400000);
+  env.on_cycle = nullptr;
+  if (!done) return stuck(env, "random traffic did not finish within 400000 cycles");
+
+  // last flush of every group, so each group ends with a record
+  for (int host = 0; host < kHosts; ++host) {
+    for (int group = 0; group < kGroups; ++group) env.reg_write(host, reg::kFlushReq, (uint32_t(group) << 16) | 0xEE);
+  }
+  std::string result = finish(env);
+  if (!result.empty()) return result;
+  run.figures.push_back("flushes: " + std::to_string(env.scoreboard.success_flushes()) + " success, " +
+                        std::to_string(env.scoreboard.error_flushes()) + " error; snapshots checked: " +
+                        std::to_string(env.scoreboard.snapshots_checked()));
+  if (env.scoreboard.snapshots_checked() == 0) return "no power-fail snapshot was taken";
+  return {};
+}
+
+std::string test_random_mixed(TestRun& run) { return random_traffic(run, false); }
+std::string test_random_errors(TestRun& run) { return random_traffic(run, true); }
+
+std::string test_reset_midtraffic(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  for (int host = 0; host < kHosts; ++host) map_windows(env, host, 4);
+  for (int host = 0; host < kHosts; ++host) {
+    for (int group = 0; group < kGroups; ++group) env.setup_group(host, group, 0);
+  }
+  if (!env.error().empty()) return env.error();
+
+  std::vector<std::unique_ptr<RandomTraffic>> traffic;
+  for (int host = 0; host < kHosts; ++host) traffic.push_back(std::make_unique<RandomTraffic>(env, host, 4, 100000));
+  env.on_cycle = [&] {
+    for (auto& source : traffic) source->top_up();
+  };
+  env.run(2000 + env.random.below(1000));
+  env.on_cycle = nullptr;
+  if (!env.error().empty()) return env.error();
+
+  // reset with traffic in flight, ports quiet while it is low
+  env.assert_reset();
+  env.run(5 + env.random.below(10));
+  if (!env.error().empty()) return env.error();
+  env.release_reset();
+
+  // accesses presented in the first cycle after reset
+  std::array<OpPtr, kHosts> first{};
+  first[0] = env.host_write(0, 0x12, window_base(0, 0) + 0x80, random_bytes(env.random, 32));
+  for (int host = 1; host < kHosts; ++host) first[host] = env.reg_read(host, reg::kHostInfo, 0x11);
+  ApbOpPtr apb = env.apb(reg::kApbHostBase + reg::kApbWinEn, false, 0);
+  for (int host = 0; host < kHosts; ++host) {
+    if (!env.wait_op(first[host], 2000)) return env.error();
+  }
+  if (!env.run_until([&] { return apb->done; }, 200)) return "APB read after reset never completed";
+  if (apb->rdata != 0 || apb->slverr) return "WIN_EN of host 0 not back to zero after reset";
+
+  // back to service
+  for (int host = 0; host < kHosts; ++host) map_windows(env, host, 4);
+  for (int host = 0; host < kHosts; ++host) {
+    for (int group = 0; group < kGroups; ++group) env.setup_group(host, group, 0);
+  }
+  traffic.clear();
+  for (int host = 0; host < kHosts; ++host) traffic.push_back(std::make_unique<RandomTraffic>(env, host, 4, 300));
+  env.on_cycle = [&] {
+    for (auto& source : traffic) source->top_up();
+  };
+  if (!env.run_until([&] {
+        return std::all_of(traffic.begin(), traffic.end(), [](const auto& source) { return source->done(); });
+      }, 200000))
+    return stuck(env, "traffic after reset did not finish");
+  env.on_cycle = nullptr;
+  for (int host = 0; host < kHosts; ++host) env.reg_write(host, reg::kFlushReq, 0x1234);
+  return finish(env);
+}
+
+// performance
+
+struct StreamResult {
+  uint64_t w_beats = 0;
+  uint64_t r_beats = 0;
+  std::array<uint64_t, kHosts> bytes{};
+  std::string error;
+};
+
+// all hosts streaming; measure memory W over a window after warm-up
+StreamResult stream(TestRun& run, const std::array<uint32_t, kHosts>& weights, uint64_t warmup, uint64_t cycles,
+                    uint64_t hold_cycles, Pattern pattern = Pattern::aligned_writes) {
+  StreamResult result;
+  Env env(run.seed, run.argc, run.argv);
+  env.scoreboard.check_data = false;
+  env.start();
+  for (int host = 0; host < kHosts; ++host) map_windows(env, host, 1);
+  set_weights(env, weights);
+  if (!env.error().empty()) {
+    result.error = env.error();
+    return result;
+  }
+
+  std::vector<Stream> streams;
+  for (int host = 0; host < kHosts; ++host) streams.emplace_back(env, host, pattern);
+  bool measuring = false;
+  env.on_cycle = [&] {
+    for (Stream& source : streams) source.top_up();
+  };
+  env.on_mem_write = [&](const MemWrite& write) {
+    if (!measuring) return;
+    const int host = host_of_memory(write.addr);
+    if (host >= 0 && host < kHosts) result.bytes[host] += write.bytes.size();
+  };
+
+  env.run(warmup);
+  const uint64_t start = env.cycle();
+  const uint64_t beats_before = env.mem_w_beats;
+  const uint64_t reads_before = env.mem_r_beats;
+  if (hold_cycles) {
+    env.fabric->hold_b = [&env, start, hold_cycles](const MemWrite& write) {
+      return host_of_memory(write.addr) == 0 && env.cycle() < start + hold_cycles;
+    };
+  }
+  measuring = true;
+  env.run(cycles);
+  measuring = false;
+  result.w_beats = env.mem_w_beats - beats_before;
+  result.r_beats = env.mem_r_beats - reads_before;
+  env.on_cycle = nullptr;
+  env.on_mem_write = nullptr;
+  env.fabric->hold_b = nullptr;
+  if (!env.error().empty()) {
+    result.error = env.error();
+    return result;
+  }
+  env.finish();
+  result.error = env.error();
+  return result;
+}
+
+std::string test_perf_throughput(TestRun& run) {
+  const uint64_t cycles = 200000;
+  StreamResult result = stream(run, {1, 1, 1, 1}, 5000, cycles, 0);
+  const double utilization = 100.0 * static_cast<double>(result.w_beats) / static_cast<double>(cycles);
+  run.figures.push_back("memory W utilization " + format("%.2f%%", utilization) + " over " + std::to_string(cycles) +
+                        " cycles (target >= 92%)");
+  if (!result.error.empty()) return result.error;
+  if (utilization < 92.0) return "memory W utilization " + format("%.2f%%", utilization) + " below 92%";
+  return {};
+}
+
+std::string fairness(TestRun& run, const std::array<uint32_t, kHosts>& weights) {
+  StreamResult result = stream(run, weights, 5000, 100000, 0);
+  uint64_t total = 0;
+  uint32_t weight_sum = 0;
+  for (int host = 0; host < kHosts; ++host) {
+    total += result.bytes[host];
+    weight_sum += weights[host];
+  }
+  std::string figure = "write byte shares";
+  std::string failure;
+  for (int host = 0; host < kHosts; ++host) {
+    const double share = total ? 100.0 * static_cast<double>(result.bytes[host]) / static_cast<double>(total) : 0.0;
+    const double target = 100.0 * weights[host] / weight_sum;
+    figure += " host" + std::to_string(host) + " " + format("%.2f%%", share) + " (" + format("%.1f%%", target) + ")";
+    if (std::fabs(share - target) > 2.0 && failure.empty())
+      failure = "host " + std::to_string(host) + " share " + format("%.2f%%", share) + " is more than 2 points from " +
+                format("%.1f%%", target);
+  }
+  run.figures.push_back(figure + ", target within 2 points");
+  if (!result.error.empty()) return result.error;
+  return failure;
+}
+
+std::string test_perf_fairness_equal(TestRun& run) { return fairness(run, {1, 1, 1, 1}); }
+std::string test_perf_fairness_weighted(TestRun& run) { return fairness(run, {4, 2, 1, 1}); }
+
+std::string test_perf_isolation(TestRun& run) {
+  const uint64_t hold = (50000000 + kClockPeriodPs - 1) / kClockPeriodPs;
+  StreamResult free_run = stream(run, {1, 1, 1, 1}, 5000, hold, 0);
+  if (!free_run.error.empty()) return "run without the hold: " + free_run.error;
+  StreamResult held_run = stream(run, {1, 1, 1, 1}, 5000, hold, hold);
+  if (!held_run.error.empty()) return "run with the hold: " + held_run.error;
+
+  std::string figure = "throughput of hosts 1-3 with host 0's B held " + std::to_string(hold) + " cycles vs free:";
+  std::string failure;
+  for (int host = 1; host < kHosts; ++host) {
+    const double before = static_cast<double>(free_run.bytes[host]);
+    const double after = static_cast<double>(held_run.bytes[host]);
+    const double loss = before > 0 ? 100.0 * (before - after) / before : 100.0;
+    figure += " host" + std::to_string(host) + " " + format("%+.2f%%", -loss);
+    if (loss > 5.0 && failure.empty())
+      failure = "host " + std::to_string(host) + " lost " + format("%.2f%%", loss) + " of its throughput";
+  }
+  run.figures.push_back(figure + " (target loss <= 5%)");
+  return failure;
+}
+
+std::string test_perf_unaligned(TestRun& run) {
+  const uint64_t cycles = 50000;
+  StreamResult result = stream(run, {1, 1, 1, 1}, 5000, cycles, 0, Pattern::unaligned_writes);
+  const double utilization = 100.0 * static_cast<double>(result.w_beats) / static_cast<double>(cycles);
+  run.figures.push_back("memory W utilization with 256-byte writes at offset 0xC0 " + format("%.2f%%", utilization) +
+                        " over " + std::to_string(cycles) + " cycles (no target)");
+  return result.error;
+}
+
+std::string test_perf_reads(TestRun& run) {
+  const uint64_t cycles = 50000;
+  StreamResult result = stream(run, {1, 1, 1, 1}, 5000, cycles, 0, Pattern::reads);
+  const double utilization = 100.0 * static_cast<double>(result.r_beats) / static_cast<double>(cycles);
+  run.figures.push_back("memory R utilization with four hosts reading 256-byte bursts " + format("%.2f%%", utilization) +
+                        " over " + std::to_string(cycles) + " cycles (no target)");
+  return result.error;
+}
+
+std::string test_perf_flush_latency(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  map_windows(env, 0, 4);
+  env.setup_group(0, 0, 0);
+  for (int host = 0; host < kHosts; ++host) env.host_memory[host]->aw_ready = 1.0;
+  if (!env.error().empty()) return env.error();
+
+  uint64_t worst_record = 0;
+  uint64_t worst_sync = 0;
+  for (int round = 0; round < 16; ++round) {
+    // record path
+    OpPtr write = env.host_write(0, 1, window_base(0, 0) + round * 256, random_bytes(env.random, 256));
+    const uint64_t records = env.scoreboard.records(0, 0);
+    env.reg_write(0, reg::kFlushReq, uint32_t(round));
+    if (!env.run_until([&] { return env.scoreboard.records(0, 0) > records; }, 5000))
+      return env.error().empty() ? "flush " + std::to_string(round) + " left no record" : env.error();
+    const uint64_t b_cycle = env.scoreboard.host_write_b_cycle(0, write->record);
+    const uint64_t aw_cycle = env.scoreboard.last_record_aw_cycle(0, 0);
+    if (b_cycle == 0 || aw_cycle < b_cycle) return "record went out before the B of the write it covers";
+    worst_record = std::max(worst_record, aw_cycle - b_cycle);
+    env.run(20);
+
+    // held read path
+    OpPtr synced = env.host_write(0, 2, window_base(0, 0) + 0x10000 + round * 256, random_bytes(env.random, 256));
+    OpPtr sync = env.reg_read(0, reg::kFlushSync, 3);
+    if (!env.wait_op(sync, 5000)) return env.error();
+    const uint64_t sync_b = env.scoreboard.host_write_b_cycle(0, synced->record);
+    if (sync_b == 0 || sync->first_response_cycle < sync_b) return "FLUSH_SYNC answered before the B of its write";
+    worst_sync = std::max(worst_sync, sync->first_response_cycle - sync_b);
+    env.run(20);
+  }
+  run.figures.push_back("flush latency after the last covered B: record AW " + std::to_string(worst_record) +
+                        " cycles (target <= 20), FLUSH_SYNC R " + std::to_string(worst_sync) +
+                        " cycles (target <= 12)");
+  std::string result = finish(env);
+  if (!result.empty()) return result;
+  if (worst_record > 20) return "record AW " + std::to_string(worst_record) + " cycles after the last covered B";
+  if (worst_sync > 12) return "FLUSH_SYNC R " + std::to_string(worst_sync) + " cycles after the last covered B";
+  return {};
+}
+
+}  // namespace
+
+const std::vector<TestEntry>& all_tests() {
+  static const std::vector<TestEntry> tests = {
+      {"smoke", test_smoke},
+      {"flush_record", test_flush_record},
+      {"flush_sync", test_flush_sync},
+      {"faults", test_faults},
+      {"hazard", test_hazard},
+      {"doorbell", test_doorbell},
+      {"window_reprogram", test_window_reprogram},
+      {"group_error", test_group_error},
+      {"msix_pending", test_msix_pending},
+      {"link_down", test_link_down},
+      {"outbound", test_outbound},
+      {"random_mixed", test_random_mixed},
+      {"random_errors", test_random_errors},
+      {"reset_midtraffic", test_reset_midtraffic},
+      {"perf_throughput", test_perf_throughput},
+      {"perf_fairness_equal", test_perf_fairness_equal},
+      {"perf_fairness_weighted", test_perf_fairness_weighted},
+      {"perf_isolation", test_perf_isolation},
+      {"perf_flush_latency", test_perf_flush_latency},
+      {"perf_unaligned", test_perf_unaligned},
+      {"perf_reads", test_perf_reads},
+  };
+  return tests;
+}
+
+}  // namespace gdv

@@ -1,0 +1,27 @@
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+namespace gdv {
+
+struct TestRun {
+  uint64_t seed = 1;
+  int argc = 0;
+  char** argv = nullptr;
+  // measured figures, printed ahead of the result line
+  std::vector<std::string> figures;
+};
+
+// empty on pass, else the reason
+using TestBody = std::string (*)(TestRun&);
+
+struct TestEntry {
+  const char* name;
+  TestBody body;
+};
+
+const std::vector<TestEntry>& all_tests();
+
+}  // namespace gdv
