@@ -63,11 +63,13 @@ is expected and none is given.
 While ``rst_n`` is low, and until the synchronized release reaches the logic, every VALID and READY output of the block
 is low and ``apb_pready`` is low. No port therefore accepts a transfer while the logic behind it is in reset. A
 transfer that a master presents in the first cycle after ``rst_n`` rises waits until the port raises READY, and then
-completes normally. After a reset every register holds its reset value, all queues are empty and all windows are
-disabled.
+completes normally. This holds for an APB access too. ``hin_awready``, ``hin_arready``, ``mem_bready`` and
+``mem_rready`` stay low for one cycle longer than the other READY outputs. After a reset every register holds its reset
+value, all queues are empty and all windows are disabled.
 
-Each host also has a link status, ``host_link_up[h]``, synchronous to ``clk``. A link-down affects only that host and
-is described in `Link down`_.
+Each host also has a link status, ``host_link_up[h]``, synchronous to ``clk``. A link that is up when the reset is
+released counts as up from the first cycle, with no rise cycle. A link-down affects only that host and is described in
+`Link down`_.
 
 Ports
 -----
@@ -240,7 +242,7 @@ The prefix is ``mem_``.
    * - ``bvalid``, ``bready``, ``bid``, ``bresp``
      - in, out, in, in
      - 1, 1, 7, 2
-     - Write response channel. ``bready`` is held high.
+     - Write response channel. ``bready`` is held high out of reset.
    * - ``arvalid``, ``arready``
      - out, in
      - 1
@@ -256,7 +258,7 @@ The prefix is ``mem_``.
    * - ``rvalid``, ``rready``, ``rid``, ``rdata``, ``rresp``, ``rlast``
      - in, out, in, in, in, in
      - 1, 1, 7, 512, 2, 1
-     - Read data channel. ``rready`` is held high.
+     - Read data channel. ``rready`` is held high out of reset.
 
 Firmware slave
 ~~~~~~~~~~~~~~
@@ -367,9 +369,13 @@ address is looked up, and a burst never leaves the 4 KiB page of its start.
 
 An access that matches no window is refused with cause 1 (miss). A write through a window without the write
 permission, or a read through a window without the read permission, is refused with cause 2 (permission). The
-enable is sampled once, at lookup, and a burst that passed its lookup completes with that window's translation,
-attributes and group even if the window is disabled meanwhile. The lookup ends at most two cycles after the address
-handshake.
+enable is sampled once, in the cycle the lookup ends, and a burst that passed its lookup completes with that window's
+translation, attributes and group even if the window is disabled meanwhile.
+
+The lookup ends two cycles after the address handshake, or three cycles for a read whose AR handshake falls in the
+same cycle as an AW. While the host's stream or W queue is full, the request waits in the lookup and samples the enable
+again in every cycle, so its lookup can end any number of cycles after the handshake. A window that is disabled during
+that wait turns the request into a miss.
 
 Writes
 ~~~~~~
@@ -401,8 +407,8 @@ Faults
 A refused access never reaches memory or a register. A refused write has every W beat accepted and dropped, and gets
 one B with SLVERR after its last beat, in AW order with the other writes. A refused read returns AxLEN+1 beats with
 SLVERR and zero data, in AXI order for its ID. Each refused access pushes one fault record into the host's fault
-queue when the lookup ends, or, for a register write refused for its strobes, once its W beat has been accepted.
-When the queue is full the record is dropped, and FAULT_OVF is set.
+queue in the cycle after its lookup ends, or, for a register write refused for its strobes, in the cycle after its W
+beat is accepted. When the queue is full the record is dropped, and FAULT_OVF is set.
 
 The cause is checked in this order, and the first that applies is recorded:
 
@@ -666,11 +672,14 @@ Flush records and coalescing
 A completed FLUSH_REQ joins the group's open batch. The first completion opens a batch and starts its timer with the
 value of GRP_COALESCE. When the timer expires, the batch closes and one record of its last flush is written to the
 group's record address, followed by the group's MSI-X message (vector g). A completion whose status differs from the
-open batch's closes that batch first and then opens its own. With GRP_COALESCE 0, every completion gets its own record.
-Completions of FLUSH_SYNC never join a batch and never close one.
+open batch's closes that batch first and then opens its own. The batch closes GRP_COALESCE cycles after its first
+completion, and a completion in that closing cycle still joins it. With GRP_COALESCE 0 the batch closes in the cycle of
+its first completion, so every completion gets its own record. Completions of FLUSH_SYNC never join a batch and never
+close one.
 
 The record is one 16-byte write on the host outbound master with AWID 0x100, AxLEN 0, AxSIZE 5 and INCR. The address
-is GRP_RECORD as held when the record is sent, the data sits in lane AxADDR[4] and the 16 strobes of that lane are
+is GRP_RECORD as held when the record is queued for the host outbound master, which can be earlier than its AW while
+the master is busy. The data sits in lane AxADDR[4] and the 16 strobes of that lane are
 set. The record's AW always precedes the AW of its message.
 
 .. list-table:: Flush record
@@ -715,13 +724,18 @@ only. Later writes of the host continue and count in the next epoch.
 Clearing GRP_ERR
 ~~~~~~~~~~~~~~~~
 
-Writing 1 to GRP_ERR[0] records a clear with the group's next sequence number s. The clear is applied just before the
-first flush with a sequence of s or later completes, or at once if no flush of the group is pending. Flushes requested
-before the clear therefore still report error. An error that arrives after the clear was recorded and before it is
-applied sets an error-after-clear bit of the group, and applying the clear loads GRP_ERR from that bit instead of
-clearing it. A clear recorded while another is pending replaces it and resets the error-after-clear bit, so flushes
-between the two report error. The clear never touches the error bit of an epoch, so a write lost in the epoch that the next flush covers
-still makes that flush report error. GRP_ERR reads the sticky bit as it stands, before any pending clear.
+Writing 1 to GRP_ERR[0] records a clear with the group's next sequence number s. The clear is applied just before
+flush s completes, or one cycle after the group has no pending flush, whichever comes first. Flushes requested before
+the clear therefore still report error. An error that arrives after the clear was recorded and before it is applied sets
+an error-after-clear bit of the group, and applying the clear loads GRP_ERR from that bit instead of clearing it.
+
+While a clear is pending, a second clear with the same sequence number, with no flush requested in between, restarts
+the error-after-clear bit. A second clear with a later sequence number is ignored, because restarting the bit then
+could let a flush report success for a write that was lost. The first clear keeps its sequence number and its bit, and
+a host that still reads GRP_ERR set once that clear has been applied clears again.
+
+The clear never touches the error bit of an epoch, so a write lost in the epoch that the next flush covers still makes
+that flush report error. GRP_ERR reads the sticky bit as it stands, before any pending clear.
 
 MSI-X
 -----
@@ -770,7 +784,8 @@ firmware unchanged, with the firmware ID.
 
 A firmware burst must be INCR with AxSIZE 5 and must not cross a 4 KiB boundary. An unsupported burst, or an access that
 matches no window, is not forwarded. A write gets its W beats accepted and one B with SLVERR, and a read gets AxLEN+1
-beats with SLVERR and zero data. OUT_MISS is set, and if it was clear, OUT_MISS_ADDR records AxADDR.
+beats with SLVERR and zero data, after the earlier bursts of its ID. OUT_MISS is set, and if it was clear,
+OUT_MISS_ADDR records AxADDR.
 
 A response with SLVERR or DECERR from the host (on B or any R beat) is returned to the firmware, and the window is
 disabled by clearing its OUT_EN bit and setting its OUT_FAULT bit. Bursts with one firmware ID are forwarded to one host
@@ -893,7 +908,7 @@ effect. A write to a read-only register is ignored without error, and a write-on
      - FAULT_CNT
      - RO
      - 0
-     - Faults of host h, saturating at 0xFFFFFFFF
+     - Faults of host h, dropped records included, saturating at 0xFFFFFFFF
    * - 0x214
      - FAULT_DROP_CNT
      - RO
@@ -974,10 +989,11 @@ Firmware writes the window's bit to WIN_CLR_EN and polls WIN_BUSY until the bit 
 WIN_SIZE, WIN_XLAT and WIN_ATTR, and finally WIN_SET_EN.
 
 WIN_BUSY counts the segments that passed lookup through the window and have not finished, reads included. A write
-segment finishes at its memory B or its drop at a link-down, and a read segment once its data has been returned to the
-host or discarded. The count is raised in the same cycle that samples the enable, so once the WIN_CLR_EN write has
-completed, any later read of WIN_BUSY shows the bit set while a request that hit the window is unfinished. The bit
-clears at most 8 cycles after the last such segment finishes.
+segment finishes at its memory B or its drop at a link-down, and a read segment once its last data has been passed to
+the host port or discarded, which can be a few cycles before the host accepts the last R beat. The count is raised in
+the same cycle that samples the enable, so once the WIN_CLR_EN write has completed, any later read of WIN_BUSY shows the
+bit set while a request that hit the window is unfinished. The bit clears at most 8 cycles after the last such segment
+finishes.
 
 Where requests meet
 -------------------
@@ -997,12 +1013,12 @@ Where requests meet
    * - DB_SET and DB_CLR on one bit in one cycle
      - Set wins.
    * - GRP_ERR set by a memory B error and cleared in one cycle
-     - Set wins.
+     - Set wins, and the error counts as arriving after the clear.
    * - One scratchpad written by several sources in one cycle
      - The writes are applied in the order host 0, 1, 2, 3, APB, so the last one wins.
    * - Window enable changed while requests are looked up
-     - The enable is sampled at lookup, so a request sees the enable as it stood in some cycle from its address
-       handshake to two cycles after it.
+     - A request sees the enable as it stood in the cycle its lookup ended, which is later than usual while the host's
+       stream is full.
    * - WIN_CLR_EN against a burst in progress
      - A burst that passed lookup completes with the old translation and is counted in WIN_BUSY until it finishes.
    * - Fault pushed and popped in one cycle on a full queue
@@ -1015,6 +1031,12 @@ Where requests meet
        register change and the memory writes in either order only until then.
    * - MSI-X unmask in the cycle of a new event of the same vector
      - One message is sent after both, and the PBA bit ends clear.
+   * - PBA bit set by a masked vector in the cycle its pending message is taken
+     - Set wins. One more message is sent after the next unmask.
+   * - OUT_SET_EN and a host error response on the same outbound window in one cycle
+     - The error wins. The window ends disabled with its OUT_FAULT bit set.
+   * - Firmware AW and AR refused in one cycle while OUT_MISS is clear
+     - OUT_MISS_ADDR records the address of the write.
 
 Memory errors
 -------------
@@ -1032,23 +1054,28 @@ handshake rules and answers the host instead of ignoring it.
 
 From the fall cycle, every transfer on host h's inbound slave completes with SLVERR and no side effect, and pushes no
 fault record. This covers the remaining W beats of a burst in progress. Reads that were accepted before the fall and
-have not started on R are answered at once with SLVERR beats and zero data in AXI order, and a read already started
-on R finishes with SLVERR beats. A write whose last W beat was accepted before the fall keeps its OKAY B and goes to
-memory. A write whose last W beat was not accepted before the fall is dropped. It never reaches memory, and if it is
-persistent it sets its epoch's error bit and GRP_ERR, so the first flush that covers it reports error even if the new
-driver clears GRP_ERR first.
+have not started on R are answered at once with SLVERR beats and zero data in AXI order, and a read already started on R
+finishes with SLVERR beats. A beat that is already presented on R when the link falls keeps its value until it is
+accepted, as AXI requires, and every later beat carries SLVERR and zero data. A write whose last W beat was accepted
+before the fall keeps its OKAY B and goes to memory. A write whose last W beat was not accepted before the fall is
+dropped. It never reaches memory, and if it is persistent it sets its epoch's error bit and GRP_ERR, so the first flush
+that covers it reports error even if the new driver clears GRP_ERR first.
 
 Pending flushes of host h still complete in order, and their sequence numbers stay used, but they write no record and
-send no message. A held FLUSH_SYNC is answered with SLVERR. Register operations of host h that were accepted before the
-fall and have not yet taken effect are discarded. Records and messages for host h that have not been issued on its
-outbound master are dropped, as are firmware accesses to host h that have not been issued there. Those get SLVERR as described for a refused
-firmware access, without setting OUT_MISS.
-Transfers already issued on the outbound master complete there normally.
+send no message. A held FLUSH_SYNC is answered with SLVERR. Register writes follow the rules for writes above. Register
+operations of host h that were accepted before the fall and have not yet taken effect are discarded, a GRP_ERR clear
+included. A FLUSH_REQ or FLUSH_SYNC among them still takes its sequence number and a place among the pending flushes,
+and completes silently.
 
-In the fall cycle, host h's register file returns to its reset values, except GRP_ERR and the sequence numbers. The
-fault queue is emptied, and DB_MASK and every MSI-X vector become masked. The scratchpads, the windows and the
-management file keep their contents. A peer that rings host h while its link is down sets DB bits, which raise the
-doorbell vector once the new driver unmasks them.
+Records and messages for host h that have not been issued on its outbound master are dropped, as are firmware accesses
+to host h that have not been issued there, including those that would be issued in the rise cycle. Those firmware
+accesses get SLVERR as described for a refused firmware access, after the earlier responses of their ID and without
+setting OUT_MISS. Transfers already issued on the outbound master complete there normally.
+
+At the clock edge that ends the fall cycle, host h's register file returns to its reset values, except GRP_ERR and the
+sequence numbers. The fault queue is emptied, and DB_MASK and every MSI-X vector become masked. The scratchpads, the
+windows and the management file keep their contents. A peer that rings host h while its link is down sets DB bits, which
+raise the doorbell vector once the new driver unmasks them.
 
 Host h is accepted again from the cycle after ``host_link_up[h]`` rises. A transfer whose handshake falls in the rise
 cycle is still answered as during the link-down.
@@ -1072,13 +1099,22 @@ Limits
      - Each write segment holds a tracker from the ordering point to its memory B. A host is always granted 16 and
        never holds more than 128. A host at its limit waits, and other hosts continue.
    * - Read trackers
-     - Each read segment holds a tracker until its data has been returned. A host is always granted 8 and never holds
-       more than 64.
+     - Each read segment holds a tracker until its last data has been passed to the host port. A host is always granted
+       8 and never holds more than 64.
+   * - Read data
+     - Memory delivers two host beats per cycle in total, so with four hosts reading each host port receives half a beat
+       per cycle.
    * - Read order slots
      - RD_SLOTS per host, counted as described in `Reads`_.
    * - Ordering point
      - One segment per cycle over all hosts. Small mixed traffic (64-byte reads and writes together) is limited to half
-       the combined W and R rate.
+       the combined W and R rate. Every read needs a free entry in the held-read queue, and a held read that is
+       released delays the reads of every host by one cycle.
+   * - Firmware
+     - Each direction holds 8 distinct firmware IDs and 16 bursts in flight. Further bursts wait at the address
+       handshake.
+   * - MSI-X
+     - At most one message every two cycles per host.
 
 Performance
 -----------
@@ -1108,3 +1144,24 @@ Performance
 
 Memory scheduling is a byte-weighted deficit round robin among hosts with a quantum of 64 bytes times DRR_WEIGHT. A
 host that is backlogged but not ready keeps its deficit.
+
+Protocol models
+---------------
+
+Two Murphi models, checked with rumur, cover the flush protocol and the ordering point on small configurations.
+
+The flush model follows one host and one persistence group through persistent and non-persistent writes, FLUSH_REQ,
+FLUSH_SYNC, GRP_ERR clears, error responses on memory B and a link-down. It checks that a success is reported only
+when every covered write is durable, that flushes and records arrive in sequence order with one status each, that
+every flush of a live link is answered exactly once and that the protocol never deadlocks. It runs with two writes,
+three flushes, one clear, one link-down and four epochs, and by hand with two clears after any change to the clear
+rules. Further hosts and groups, a full ring, sequence wrap, MSI-X, register values and cycle timing are left out, so
+same-cycle priorities are checked by the unit testbench.
+
+The ordering-point model steps the two-stage pipeline of the ordering point cycle by cycle with two hosts, two line
+buckets, three write and three read trackers and two epochs. It checks that no read passes an earlier write of its
+host to the same lines, that every line and epoch counter matches the trackers in flight, that a flush completes only
+after every earlier write of its host has retired, that held reads and register operations are released exactly when
+the writes ahead of them retire, that no queue overflows or tracker limit is exceeded, and that the pipeline never
+deadlocks. It leaves out the memory banks and the address hash, which can only delay a read, and link-down drops,
+which retire like an error response. FLUSH_SYNC and register reads take the same path as the operations it models.

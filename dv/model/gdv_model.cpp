@@ -281,6 +281,52 @@ void ReferenceModel::resolve(Request& request, int prefer) {
   }
 }
 
+// a request held in the lookup by a full stream or W queue samples the enable every cycle, so a window disabled
+// after the usual lookup time can still make it a miss, as long as it never reached memory and no later request
+// of its host was seen past the ordering point
+bool ReferenceModel::late_miss_possible(const Request& request, uint64_t by, Lookup& look) const {
+  if (!request.resolved || request.look.kind != Kind::mem || request.link_down || request.dropped) return false;
+  for (uint64_t id : request.segments) {
+    auto found = segments_.find(id);
+    if (found != segments_.end() && (found->second.issued || found->second.ar_seen)) return false;
+  }
+  const uint64_t overtaken = horizon_after(request.host, request.stream, false);
+  for (const auto& entry : hosts_[request.host].windows) {
+    if (entry.first <= request.ev.cycle + kLookupCycles || entry.first > by || entry.first >= overtaken) continue;
+    const Lookup candidate = classify(request.host, request.ev, request.write, entry.second);
+    if (candidate.kind == Kind::fault) {
+      look = candidate;
+      return true;
+    }
+  }
+  return false;
+}
+
+void ReferenceModel::late_miss(Request& request, const Lookup& look, uint64_t cycle) {
+  HostState& state = hosts_[request.host];
+  std::set<int> groups;
+  for (uint64_t id : request.segments) {
+    Segment& segment = segments_[id];
+    if (segment.write) {
+      segment.b_cycle = cycle;
+      segment.b_resp = Resp::okay;
+      segment.issued = true;
+    } else {
+      segment.done_cycle = cycle;
+    }
+    if (!segment.write || !segment.persistent) continue;
+    Group& group = state.groups[segment.group];
+    auto drop = [&](std::vector<uint64_t>& list) { list.erase(std::remove(list.begin(), list.end(), id), list.end()); };
+    drop(group.open_writes);
+    for (Flush& flush : group.flushes) drop(flush.writes);
+    groups.insert(segment.group);
+  }
+  request.look = look;
+  if (request.write) request.b_resp = Resp::slverr;
+  fault_push(request.host, request, cycle);
+  for (int group : groups) update_flush_ready(request.host, group);
+}
+
 void ReferenceModel::advance(uint64_t cycle) {
   if (cycle > now_) now_ = cycle;
   while (!pending_lookup_.empty()) {
@@ -511,6 +557,10 @@ void ReferenceModel::on_host_in_b(const BEvent& ev) {
     fail(ev.cycle, where(ev.host, *req) + ": B id " + hex(ev.id) + ", expected " + hex(req->ev.id) +
                        " (B returns in AW order)");
   }
+  Lookup late;
+  if (ev.resp == Resp::slverr && req->b_resp == Resp::okay && late_miss_possible(*req, ev.cycle, late)) {
+    late_miss(*req, late, ev.cycle);
+  }
   if (ev.resp != req->b_resp) {
     fail(ev.cycle, where(ev.host, *req) + ": B " + resp_name(ev.resp) + ", expected " + resp_name(req->b_resp));
   }
@@ -592,11 +642,19 @@ void ReferenceModel::check_read_beat(Request& req, const WideREvent& ev) {
   if (req.link_down) return expect_error("link down at acceptance");
   const uint64_t fall = fall_after(req.host, req.ev.cycle);
   if (fall <= ev.cycle) {
-    if (!req.resolved) resolve(req, -1);
-    return expect_error("link fell while the read was open");
+    // the beat already presented at the fall keeps its value, and only the first beat after it can be that one
+    HostState& state = hosts_[req.host];
+    const bool held = state.r_held_fall != fall && ev.resp == Resp::okay;
+    state.r_held_fall = fall;
+    if (!held) {
+      if (!req.resolved) resolve(req, -1);
+      return expect_error("link fell while the read was open");
+    }
   }
   if (!req.resolved) resolve(req, ev.resp == Resp::okay ? int(req.ev.user == 0 ? Kind::reg : Kind::mem)
                                                        : int(Kind::fault));
+  Lookup late;
+  if (beat == 0 && ev.resp == Resp::slverr && late_miss_possible(req, ev.cycle, late)) late_miss(req, late, ev.cycle);
   switch (req.look.kind) {
     case Kind::fault:
       return expect_error("refused access");
@@ -981,6 +1039,15 @@ void ReferenceModel::on_mem_ar(const AddrEvent& ev) {
         if (segment.ar_seen || segment.row_addr != ev.addr || segment.rows - 1 != ev.len) continue;
         if (!match || segment.id < match->id) match = &segment;
       }
+    }
+  }
+  // a read answered with SLVERR at a link-down may still be issued, and its data is discarded
+  if (!match) {
+    for (auto& entry : segments_) {
+      Segment& segment = entry.second;
+      if (segment.write || segment.ar_seen || segment.row_addr != ev.addr || segment.rows - 1 != ev.len) continue;
+      if (fall_after(segment.host, segment.lookup_cycle) > ev.cycle) continue;
+      if (!match || segment.id < match->id) match = &segment;
     }
   }
   if (!match) {

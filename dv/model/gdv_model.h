@@ -29,7 +29,7 @@ constexpr uint32_t kBlockId = 0x47440100u;
 constexpr uint32_t kRecordId = 0x100;
 constexpr uint32_t kMessageId = 0x101;
 
-// lookup ends at most this many cycles after the address handshake
+// lookup ends this many cycles after the address handshake unless a full stream holds it
 constexpr uint64_t kLookupCycles = 2;
 
 // counts may trail their events by kSettleCycles; kHorizonSlack is the model's own allowance for a register
@@ -230,6 +230,7 @@ struct HostState {
   std::deque<WideWEvent> early_w;
   std::deque<uint64_t> b_order;
   std::deque<uint64_t> reads;
+  uint64_t r_held_fall = kNever;  // fall whose first R beat has been seen
   std::deque<uint64_t> mem_writes;
   std::deque<uint64_t> mem_outstanding;
   std::vector<uint64_t> write_segments;
@@ -363,6 +364,8 @@ class ReferenceModel : public Observer {
   void resolve(Request& request, int prefer);
   const WinTable& windows_at(int host, uint64_t cycle) const;
   void build_segments(Request& request);
+  bool late_miss_possible(const Request& request, uint64_t by, Lookup& look) const;
+  void late_miss(Request& request, const Lookup& look, uint64_t cycle);
   bool register_defined(uint32_t offset) const;
 
   void write_complete(Request& request, uint64_t cycle);
@@ -391,6 +394,9 @@ class ReferenceModel : public Observer {
   void flush_reported(int host, int group, Flush& flush, uint64_t cycle, uint8_t status);
   void add_obligation(int host, int vector, uint64_t cycle, bool definite);
   std::set<uint32_t> grp_err_values(int host, int group, uint64_t from, uint64_t to) const;
+  uint64_t clear_record_hi(int host, const Clear& clear) const;
+  bool clear_applied_by(int host, int group, const Clear& clear, uint64_t cycle) const;
+  uint64_t effective_clear_lo(int host, int group, size_t latest) const;
   bool grp_seq_ok(int host, int group, const Request& request, uint32_t value, uint64_t from, uint64_t to,
                   std::string& expected) const;
 
@@ -450,6 +456,8 @@ class ReferenceModel : public Observer {
   std::array<uint32_t, kHosts> drr_weight_{};
   bool out_miss_ = false;
   uint64_t out_miss_addr_ = 0;
+  uint64_t out_miss_cycle_ = 0;
+  bool out_miss_read_ = false;
   std::array<std::array<OutWinCfg, kOutWindows>, kHosts> out_windows_{};
   std::array<uint8_t, kHosts> out_fault_{};
   std::array<std::vector<std::pair<uint64_t, uint8_t>>, kHosts> out_disable_;

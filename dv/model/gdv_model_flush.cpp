@@ -115,38 +115,85 @@ void ReferenceModel::update_flush_ready(int host, int group_index) {
   }
 }
 
-// the clear that counts is the latest one ahead of the flush in stream order, recorded somewhere between its
-// W beat and the first sighting of a later request of the host past the ordering point
+uint64_t ReferenceModel::clear_record_hi(int host, const Clear& clear) const {
+  const uint64_t hi = horizon_after(host, clear.stream, false);
+  return hi == kNever ? kNever : hi + kHorizonSlack;
+}
+
+// a clear is surely applied by cycle x once the flush it waits for was seen complete before x, or once the
+// ring drained before that flush could be placed
+bool ReferenceModel::clear_applied_by(int host, int group_index, const Clear& clear, uint64_t cycle) const {
+  const Group& group = hosts_[host].groups[group_index];
+  if (clear.flush_index < group.flushes.size() && group.flushes[clear.flush_index].observed < cycle) return true;
+  uint64_t drained = 0;
+  for (uint64_t index = 0; index < clear.flush_index; ++index) {
+    if (index >= group.flushes.size() || group.flushes[index].observed == kNever) return false;
+    drained = std::max(drained, group.flushes[index].observed);
+  }
+  if (clear.flush_index < group.flushes.size() && group.flushes[clear.flush_index].accept_cycle <= drained) {
+    return false;
+  }
+  const uint64_t record_hi = clear_record_hi(host, clear);
+  return record_hi != kNever && drained + 1 < cycle && record_hi < cycle;
+}
+
+// a clear with a later sequence than a pending one is ignored, so the clear in force may be an earlier one still
+// pending when the latest was recorded; gives the earliest record cycle of those
+uint64_t ReferenceModel::effective_clear_lo(int host, int group_index, size_t latest) const {
+  const Group& group = hosts_[host].groups[group_index];
+  const Clear& last = group.clears[latest];
+  uint64_t lo = last.lo;
+  for (size_t index = 0; index < latest; ++index) {
+    const Clear& earlier = group.clears[index];
+    if (earlier.flush_index >= last.flush_index) continue;
+    if (!clear_applied_by(host, group_index, earlier, last.lo)) lo = std::min(lo, earlier.lo);
+  }
+  return lo;
+}
+
+// the clear that counts is the latest one ahead of the flush in stream order, or an earlier one that made it be
+// ignored, recorded somewhere between its W beat and the first sighting of a later request past the ordering point
 std::set<uint8_t> ReferenceModel::flush_status(int host, int group_index, const Flush& flush, uint64_t by) const {
   const Group& group = hosts_[host].groups[group_index];
   if (flush.epoch_error) return {2};
   const uint64_t complete_lo = flush.ready;
   const uint64_t complete_hi = by;
 
-  const Clear* clear = nullptr;
-  bool replaced = false;
-  for (const Clear& candidate : group.clears) {
-    if (candidate.stream < flush.stream) {
-      clear = &candidate;
-    } else if (clear && candidate.lo < complete_hi) {
-      replaced = true;
-    }
+  size_t latest = group.clears.size();
+  for (size_t index = 0; index < group.clears.size(); ++index) {
+    if (group.clears[index].stream < flush.stream) latest = index;
   }
   bool may = false;
   bool must = false;
-  if (!clear) {
+  if (latest == group.clears.size()) {
     for (const ErrorEvent& error : group.errors) {
       if (error.lo <= complete_hi) may = true;
       if (error.hi < complete_lo) must = true;
     }
   } else {
-    const uint64_t record_lo = clear->lo;
-    uint64_t record_hi = horizon_after(host, clear->stream, false);
-    if (record_hi != kNever) record_hi += kHorizonSlack;
-    record_hi = std::min(record_hi, complete_hi);
+    const Clear& clear = group.clears[latest];
+    const uint64_t may_lo = effective_clear_lo(host, group_index, latest);
+    uint64_t record_hi = std::min(clear_record_hi(host, clear), complete_hi);
+
+    // an earlier clear still surely pending when the latest was recorded keeps its own, earlier bit
+    const uint64_t latest_hi = clear_record_hi(host, clear);
+    for (size_t index = 0; index < latest && latest_hi != kNever; ++index) {
+      const Clear& earlier = group.clears[index];
+      if (earlier.flush_index >= clear.flush_index) continue;
+      bool pending = false;
+      for (uint64_t slot = 0; slot < earlier.flush_index && slot < group.flushes.size(); ++slot) {
+        if (group.flushes[slot].ready > latest_hi) pending = true;
+      }
+      if (earlier.flush_index < group.flushes.size() && group.flushes[earlier.flush_index].ready > latest_hi) {
+        const uint64_t placed = horizon_after(host, group.flushes[earlier.flush_index].stream, false);
+        for (uint64_t slot = 0; slot < earlier.flush_index; ++slot) {
+          if (placed != kNever && group.flushes[slot].ready > placed) pending = true;
+        }
+      }
+      if (pending) record_hi = std::min(record_hi, clear_record_hi(host, earlier));
+    }
     for (const ErrorEvent& error : group.errors) {
-      if (error.hi >= record_lo && error.lo <= complete_hi) may = true;
-      if (replaced && error.lo <= complete_hi) may = true;
+      if (error.hi >= may_lo && error.lo <= complete_hi) may = true;
       if (error.lo >= record_hi && error.hi < complete_lo) must = true;
     }
   }
@@ -157,29 +204,20 @@ std::set<uint8_t> ReferenceModel::flush_status(int host, int group_index, const 
 
 std::set<uint32_t> ReferenceModel::grp_err_values(int host, int group_index, uint64_t from, uint64_t to) const {
   const Group& group = hosts_[host].groups[group_index];
-  auto record_hi = [&](const Clear& clear) {
-    uint64_t hi = horizon_after(host, clear.stream, false);
-    return hi == kNever ? kNever : hi + kHorizonSlack;
-  };
-  // a clear is surely applied by cycle x once the flush it waits for was seen complete before x
-  auto applied_by = [&](const Clear& clear, uint64_t x) {
-    if (clear.flush_index < group.flushes.size()) return group.flushes[clear.flush_index].observed < x;
-    bool pending = false;
-    for (uint64_t index = 0; index < clear.flush_index && index < group.flushes.size(); ++index) {
-      if (group.flushes[index].observed >= clear.lo) pending = true;
-    }
-    return !pending && record_hi(clear) < x;
-  };
   bool may = false;
   bool must = false;
   for (const ErrorEvent& error : group.errors) {
     if (error.lo > to) continue;
     bool cleared = false;
     bool could_clear = false;
-    for (const Clear& clear : group.clears) {
+    for (size_t index = 0; index < group.clears.size(); ++index) {
+      const Clear& clear = group.clears[index];
       if (clear.lo > to) continue;
-      if (record_hi(clear) >= error.lo) could_clear = true;
-      if (clear.lo > error.hi && applied_by(clear, from)) cleared = true;
+      if (clear_record_hi(host, clear) >= error.lo) could_clear = true;
+      if (clear.lo > error.hi && clear_applied_by(host, group_index, clear, from) &&
+          effective_clear_lo(host, group_index, index) > error.hi) {
+        cleared = true;
+      }
     }
     if (!cleared) may = true;
     if (error.hi < from && !could_clear) must = true;

@@ -211,7 +211,12 @@ void ReferenceModel::fw_request(const AddrEvent& ev, bool write) {
   if (burst.host < 0) {
     burst.refused = true;
     burst.resp = Resp::slverr;
-    if (!out_miss_) out_miss_addr_ = ev.addr;
+    // a write refused in the same cycle as a read takes the address
+    if (!out_miss_ || (write && out_miss_read_ && out_miss_cycle_ == ev.cycle)) {
+      out_miss_addr_ = ev.addr;
+      out_miss_cycle_ = ev.cycle;
+      out_miss_read_ = !write;
+    }
     out_miss_ = true;
   } else if (link_down_at(burst.host, ev.cycle)) {
     burst.refused = true;

@@ -577,7 +577,17 @@ bool ReferenceModel::window_busy_possible(int host, int window, uint64_t cycle, 
     const bool open_ended = segment.dropped || fall_after(host, segment.lookup_cycle) != kNever;
     if (segment.lookup_cycle > cycle) continue;
     if (finish == kNever || finish + kSettleCycles >= cycle) possible = true;
-    if (finish == kNever && !open_ended && segment.lookup_cycle + kLookupCycles < cycle) definite = true;
+    // a read may leave WIN_BUSY once its data is on the way to the host port, before the host takes the beat
+    const bool data_pending = segment.write || segment.rows_read < segment.rows;
+
+    // the count rises only when the lookup ends, which a full stream can delay, so it needs proof of that
+    const Request* owner = nullptr;
+    auto request_found = requests_.find(segment.request);
+    if (request_found != requests_.end()) owner = &request_found->second;
+    const bool looked_up = std::min(segment.aw_cycle, segment.ar_cycle) < cycle ||
+                           horizon_after(host, segment.stream, false) < cycle ||
+                           (owner && owner->b_done && owner->b_resp == Resp::okay);
+    if (finish == kNever && data_pending && !open_ended && looked_up) definite = true;
   }
   for (uint64_t id : pending_lookup_) {
     auto found = requests_.find(id);
@@ -722,7 +732,14 @@ void ReferenceModel::apb_write(const ApbEvent& ev) {
     case Apb::out_clr:
       expect_error(false, "the register is writable");
       for (int index = 0; index < kOutWindows; ++index) {
-        if ((value >> index) & 1) out_windows_[reg.host][index].en = reg.type == Apb::out_set;
+        if (((value >> index) & 1) == 0) continue;
+
+        // a host error on the window in the same cycle wins over the enable
+        bool faulted = false;
+        for (const auto& disable : out_disable_[reg.host]) {
+          if (((disable.second >> index) & 1) && disable.first == ev.cycle) faulted = true;
+        }
+        out_windows_[reg.host][index].en = reg.type == Apb::out_set && !faulted;
       }
       break;
     case Apb::out_fault:

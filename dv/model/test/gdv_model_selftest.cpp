@@ -286,6 +286,156 @@ void write_64(Driver& driver, const std::vector<uint8_t>& data, Resp mem_resp = 
   driver.tick();
 }
 
+// host side of a 64-byte write at window offset, answered OKAY before it reaches memory
+void host_write_64(Driver& driver, uint64_t offset, const std::vector<uint8_t>& data) {
+  driver.host_aw(0, 3, kWindowBase + offset, 1);
+  driver.tick();
+  driver.host_w(0, slice(data, 0, 32), 0xFFFFFFFF, false);
+  driver.tick();
+  driver.host_w(0, slice(data, 32, 32), 0xFFFFFFFF, true);
+  driver.tick();
+  driver.host_b(0, 3);
+  driver.tick();
+}
+
+void mem_write_64(Driver& driver, uint64_t offset, const std::vector<uint8_t>& data) {
+  driver.mem_aw(0, kWindowXlat + offset, 0, true);
+  driver.tick();
+  driver.mem_w(data, ~uint64_t{0}, true);
+  driver.tick();
+}
+
+// flush 1 waits for the first write while the first clear is recorded with sequence 2, the write at 0x1080 fails
+// while flush 2 waits for the one at 0x10C0, and the second clear (sequence 3) is ignored, so flush 3 reports error
+void ignored_clear(Driver& d, uint8_t flush3_status) {
+  map_window(d);
+  setup_group(d);
+  host_write_64(d, 0x1040, pattern(64, 1));
+  mem_write_64(d, 0x1040, pattern(64, 1));
+  d.reg_write(0, 0x010, (1u << 16) | 0x01);
+  d.reg_write(0, 0x12C, 1);
+  host_write_64(d, 0x1080, pattern(64, 2));
+  host_write_64(d, 0x10C0, pattern(64, 3));
+  d.reg_write(0, 0x010, (1u << 16) | 0x02);
+  host_write_64(d, 0x1100, pattern(64, 4));
+  mem_write_64(d, 0x1080, pattern(64, 2));
+  mem_write_64(d, 0x10C0, pattern(64, 3));
+  mem_write_64(d, 0x1100, pattern(64, 4));
+  d.tick(4);
+  d.mem_b(0);
+  d.tick(3);
+  d.record(0, kRecordAddr, 1, 0x01, 1, 1);
+  d.message(0, kMessageAddr, 0x55);
+  d.mem_b(0, Resp::slverr);
+  d.tick(2);
+  d.reg_write(0, 0x12C, 1);
+  d.reg_read(0, 0x000, 0x47440100);
+  d.reg_write(0, 0x010, (1u << 16) | 0x03);
+  d.tick(10);
+  d.mem_b(0);
+  d.tick(3);
+  d.record(0, kRecordAddr, 1, 0x02, 2, 2);
+  d.message(0, kMessageAddr, 0x55);
+  d.mem_b(0);
+  d.tick(3);
+  d.record(0, kRecordAddr, 1, 0x03, 3, flush3_status);
+  d.message(0, kMessageAddr, 0x55);
+  d.reg_read(0, 0x12C, 1);
+  d.end();
+}
+
+// the error write and flush 1 are done before the clear, which then waits only for the ring to drain
+void clear_on_drain(Driver& d, uint32_t grp_err) {
+  map_window(d);
+  setup_group(d);
+  write_64(d, pattern(64, 5), Resp::slverr);
+  host_write_64(d, 0x1080, pattern(64, 6));
+  mem_write_64(d, 0x1080, pattern(64, 6));
+  d.reg_write(0, 0x010, (1u << 16) | 0x01);
+  d.reg_write(0, 0x12C, 1);
+  d.reg_read(0, 0x000, 0x47440100);
+  d.tick(10);
+  d.mem_b(0);
+  d.tick(3);
+  d.record(0, kRecordAddr, 1, 0x01, 1, 2);
+  d.message(0, kMessageAddr, 0x55);
+  d.tick(3);
+  d.reg_read(0, 0x12C, grp_err);
+  d.end();
+}
+
+// a read of 64 bytes that waits in the lookup past the window disable, or an ordinary one answered SLVERR
+void late_lookup_read(Driver& d, bool disable) {
+  map_window(d);
+  d.host_ar(0, 4, kWindowBase + 0x1040, 1);
+  d.tick(6);
+  if (disable) d.apb(0x1208, true, 1);
+  d.tick();
+  d.host_r(0, 4, std::vector<uint8_t>(32, 0), false, Resp::slverr);
+  d.tick();
+  d.host_r(0, 4, std::vector<uint8_t>(32, 0), true, Resp::slverr);
+  d.tick(3);
+  d.reg_read(0, 0x514, 1);
+  d.apb(0x120C, false, 0);
+  d.end();
+}
+
+// the link falls while beat 0 of a read waits on R
+void read_across_fall(Driver& d, bool second_with_data) {
+  map_window(d);
+  const std::vector<uint8_t> data = pattern(64, 0x21);
+  write_64(d, data);
+  d.host_ar(0, 4, kWindowBase + 0x1040, 1);
+  d.tick(3);
+  d.mem_ar(9, kWindowXlat + 0x1040, 0);
+  d.tick(4);
+  d.mem_r(9, data, true);
+  d.tick(2);
+  d.link(0, false);
+  d.tick();
+  d.host_r(0, 4, slice(data, 0, 32), false);
+  d.tick();
+  if (second_with_data) {
+    d.host_r(0, 4, slice(data, 32, 32), true);
+  } else {
+    d.host_r(0, 4, std::vector<uint8_t>(32, 0), true, Resp::slverr);
+  }
+  d.tick(4);
+  d.link(0, true);
+  d.tick(2);
+  d.end();
+}
+
+// window (1, 0) forwards firmware 0x40000000 to host 1, and the host fails the write as OUT_SET_EN is written
+void out_fault_against_enable(Driver& d, int enable_delay, uint32_t out_en) {
+  d.apb(0x2000 + 0x20 * 8, true, 0x40000000);
+  d.apb(0x2008 + 0x20 * 8, true, 16);
+  d.apb(0x200C + 0x20 * 8, true, 0);
+  d.apb(0x2010 + 0x20 * 8, true, 0x9);
+  d.apb(0x2414, true, 1);
+  d.fw_aw(3, 0x40000100, 0);
+  d.tick();
+  d.fw_w(pattern(32, 4), true);
+  d.tick();
+  d.model.on_host_out_aw(d.address(1, 3, 0x900000100ull, 0, 5, 0, d.scratch));
+  d.tick();
+  gdv::WideWEvent beat;
+  beat.cycle = d.cycle;
+  beat.host = 1;
+  const std::vector<uint8_t> bytes = pattern(32, 4);
+  for (int byte = 0; byte < 32; ++byte) beat.data[byte] = bytes[byte];
+  beat.strb = 0xFFFFFFFF;
+  beat.last = true;
+  d.model.on_host_out_w(beat);
+  d.tick(3);
+  d.out_b(1, 3, Resp::slverr);
+  d.tick(enable_delay);
+  d.apb(0x2414, true, 1);
+  d.fw_b(3, Resp::slverr);
+  d.tick(12);
+  d.apb(0x2410, false, out_en);
+}
+
 struct Case {
   const char* name;
   bool expect_mismatch;
@@ -531,6 +681,12 @@ std::vector<Case> cases() {
                     d.record(0, kRecordAddr, 1, 0x02, 2, 1);
                   }});
 
+  list.push_back({"second clear with a later sequence is ignored", false,
+                  [](Driver& d) { ignored_clear(d, 2); }});
+  list.push_back({"flush after an ignored clear reports success", true, [](Driver& d) { ignored_clear(d, 1); }});
+  list.push_back({"pending clear applied once the ring drains", false, [](Driver& d) { clear_on_drain(d, 0); }});
+  list.push_back({"GRP_ERR still set after the ring drained", true, [](Driver& d) { clear_on_drain(d, 1); }});
+
   list.push_back({"window miss faults and is queued", false, [](Driver& d) {
                     map_window(d);
                     const uint64_t addr = kWindowBase + 0x200000;
@@ -743,8 +899,48 @@ std::vector<Case> cases() {
                     d.tick();
                     d.host_w(0, pattern(32, 2), 0xFFFFFFFF, true);
                     d.tick();
+                    d.host_b(0, 3);
+                    d.tick();
                     d.apb(0x1208, true, 1);
                     d.apb(0x120C, false, 0);
+                  }});
+
+  list.push_back({"read held in the lookup misses a window disabled meanwhile", false,
+                  [](Driver& d) { late_lookup_read(d, true); }});
+  list.push_back({"read refused with its window enabled throughout", true,
+                  [](Driver& d) { late_lookup_read(d, false); }});
+  list.push_back({"R beat presented at the link fall keeps its data", false,
+                  [](Driver& d) { read_across_fall(d, false); }});
+  list.push_back({"two R beats with data after the link fall", true, [](Driver& d) { read_across_fall(d, true); }});
+  list.push_back({"memory read issued for a read answered at the link-down", false, [](Driver& d) {
+                    map_window(d);
+                    d.host_ar(0, 4, kWindowBase + 0x1040, 1);
+                    d.tick(3);
+                    d.link(0, false);
+                    d.tick();
+                    d.host_r(0, 4, std::vector<uint8_t>(32, 0), false, Resp::slverr);
+                    d.tick();
+                    d.host_r(0, 4, std::vector<uint8_t>(32, 0), true, Resp::slverr);
+                    d.tick();
+                    d.mem_ar(9, kWindowXlat + 0x1040, 0);
+                    d.tick(4);
+                    d.mem_r(9, pattern(64, 0x44), true);
+                    d.tick(4);
+                    d.link(0, true);
+                    d.tick(2);
+                    d.end();
+                  }});
+  list.push_back({"host error wins over OUT_SET_EN in the same cycle", false,
+                  [](Driver& d) { out_fault_against_enable(d, 0, 0); }});
+  list.push_back({"OUT_SET_EN after a host error is lost", true, [](Driver& d) { out_fault_against_enable(d, 1, 0); }});
+  list.push_back({"firmware AW and AR refused in one cycle", false, [](Driver& d) {
+                    d.model.on_fw_ar(d.address(-1, 6, 0x60000080, 0, 5, 0, d.scratch));
+                    d.fw_aw(5, 0x50000040, 0);
+                    d.tick();
+                    d.fw_w(pattern(32, 4), true);
+                    d.tick();
+                    d.fw_b(5, Resp::slverr);
+                    d.apb(0x0024, false, 0x50000040);
                   }});
 
   list.push_back({"firmware write through an outbound window", false, [](Driver& d) {
