@@ -12,7 +12,7 @@ JOBS ?= $(shell nproc)
 UNIT_TESTS := wr_tracker flush mem_sched ram_map
 UNIT_SEEDS := 1 2 3
 
-.PHONY: all lint elab test unit-test top-test model synth clean
+.PHONY: all lint elab test unit-test model-test top-test model synth clean
 
 all: lint elab test
 
@@ -30,7 +30,7 @@ elab:
 test:
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory unit-test top-test; status=$$?; \
+	@$(MAKE) --no-print-directory unit-test model-test top-test RESULTS=$(abspath $(RESULTS)); status=$$?; \
 	  cat $(RESULTS)/*.txt 2>/dev/null | awk -f dv/summary.awk; \
 	  summary=$$?; [ $$status -eq 0 ] && [ $$summary -eq 0 ]
 
@@ -50,6 +50,14 @@ $(RESULTS)/unit_%.txt:
 	done > $@
 	@cat $@
 
+# reference model against hand-worked cases
+model-test:
+	@mkdir -p $(RESULTS)
+	@if $(MAKE) --no-print-directory -C dv/model selftest BUILD=$(abspath $(BUILD)/model) > $(BUILD)/model_selftest.log 2>&1; \
+	then echo "PASS model_selftest"; else echo "FAIL model_selftest: see $(BUILD)/model_selftest.log"; fi > $(RESULTS)/model.txt
+	@cat $(RESULTS)/model.txt
+
+TOP_VERILATE = $(SIM_VERILATE)
 -include dv/dv.mk
 -include dv/mutants/mutants.mk
 
