@@ -33,76 +33,113 @@ module gdv_outbound_lookup
     end
   end
 
-  // request stage
-  logic    req_valid;
-  logic    req_empty;
-  logic    req_full;
-  logic    req_pop;
-  fw_req_t req;
-
-  logic unused_req_afull;
-  logic [$clog2(2 + 1)-1:0] unused_req_count;
-
-  gdv_fifo #(
-      .WIDTH     ($bits(fw_req_t)),
-      .DEPTH     (2),
-      .AFULL_FREE(1)
-  ) u_req (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .push     (fw_lookup_valid && lookup_fw_ready),
-      .push_data(fw_lookup_req),
-      .pop      (req_pop),
-      .head_data(req),
-      .empty    (req_empty),
-      .full     (req_full),
-      .afull    (unused_req_afull),
-      .count    (unused_req_count)
-  );
-
-  assign req_valid = !req_empty;
-  assign lookup_fw_ready = active_q && !req_full;
-
-  // window compare, lowest index wins
-  logic      [  NUM_OUT_ALL-1:0] match;
-  logic      [  NUM_OUT_ALL-1:0] match_first;
-  logic                          legal;
-  logic      [      AXI_LEN_W:0] last_beat;
-  logic                          unused_last_beat;
-  logic      [OUT_WIN_ALL_W-1:0] match_index;
-  logic      [       PAGE_W-1:0] match_xlat;
-  logic      [       PAGE_W-1:0] match_mask;
-  logic      [       PAGE_W-1:0] req_page;
-  fw_issue_t                     lookup;
-
-  assign last_beat = (AXI_LEN_W + 1)'(req.addr[WIN_PAGE_LSB-1:BEAT_LSB]) + (AXI_LEN_W + 1)'(req.len);
-  assign unused_last_beat = ^last_beat[WIN_PAGE_LSB-BEAT_LSB-1:0];
-  assign legal = (req.burst == AXI_BURST_INCR) && (req.size == HOST_AXI_SIZE) &&
-      (last_beat[AXI_LEN_W:WIN_PAGE_LSB-BEAT_LSB] == '0);
+  // window compare on the request as it arrives, lowest index wins
+  logic [NUM_OUT_ALL-1:0] window_en;
+  logic [    AXI_LEN_W:0] push_last_beat;
+  logic                   unused_push_last_beat;
+  logic                   push_legal;
+  logic [NUM_OUT_ALL-1:0] push_match;
 
   always_comb begin
     for (int i = 0; i < NUM_OUT_ALL; i++) begin
-      match[i] = regs_outbound_win_cfg[i/NUM_OUT_WINDOWS][i%NUM_OUT_WINDOWS].en && legal &&
-          (((req.addr[FW_ADDR_W-1:WIN_PAGE_LSB] ^
+      window_en[i] = regs_outbound_win_cfg[i/NUM_OUT_WINDOWS][i%NUM_OUT_WINDOWS].en;
+    end
+  end
+
+  assign push_last_beat = (AXI_LEN_W + 1)'(fw_lookup_req.addr[WIN_PAGE_LSB-1:BEAT_LSB]) +
+      (AXI_LEN_W + 1)'(fw_lookup_req.len);
+  assign unused_push_last_beat = ^push_last_beat[WIN_PAGE_LSB-BEAT_LSB-1:0];
+  assign push_legal = (fw_lookup_req.burst == AXI_BURST_INCR) &&
+      (fw_lookup_req.size == HOST_AXI_SIZE) &&
+      (push_last_beat[AXI_LEN_W:WIN_PAGE_LSB-BEAT_LSB] == '0);
+
+  always_comb begin
+    for (int i = 0; i < NUM_OUT_ALL; i++) begin
+      push_match[i] = window_en[i] && push_legal &&
+          (((fw_lookup_req.addr[FW_ADDR_W-1:WIN_PAGE_LSB] ^
              regs_outbound_win_cfg[i/NUM_OUT_WINDOWS][i%NUM_OUT_WINDOWS].base) &
             ~regs_outbound_win_cfg[i/NUM_OUT_WINDOWS][i%NUM_OUT_WINDOWS].mask) == '0);
     end
   end
 
+  // request stage, two entries with the oldest always in head_q
+  logic                      req_valid;
+  logic                      req_push;
+  logic                      req_pop;
+  logic                      head_valid_q;
+  logic                      spare_valid_q;
+  fw_req_t                   head_q;
+  fw_req_t                   spare_q;
+  logic    [NUM_OUT_ALL-1:0] head_match_q;
+  logic    [NUM_OUT_ALL-1:0] spare_match_q;
+  fw_req_t                   req;
+
+  assign req_push = fw_lookup_valid && lookup_fw_ready;
+  assign lookup_fw_ready = active_q && !spare_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q  <= 1'b0;
+      spare_valid_q <= 1'b0;
+    end else begin
+      head_valid_q  <= spare_valid_q || req_push || (head_valid_q && !req_pop);
+      spare_valid_q <= head_valid_q && !req_pop && (spare_valid_q || req_push);
+    end
+  end
+
+  // a window disabled while the request waits is dropped from its matches
+  always_ff @(posedge clk) begin
+    if (!head_valid_q || req_pop) begin
+      head_q       <= spare_valid_q ? spare_q : fw_lookup_req;
+      head_match_q <= (spare_valid_q ? spare_match_q : push_match) & window_en;
+    end else begin
+      head_match_q <= head_match_q & window_en;
+    end
+    if (req_push && head_valid_q && !req_pop) begin
+      spare_q       <= fw_lookup_req;
+      spare_match_q <= push_match;
+    end else begin
+      spare_match_q <= spare_match_q & window_en;
+    end
+  end
+
+  assign req_valid = head_valid_q;
+  assign req = head_q;
+
+  // size and burst are checked on arrival
+  logic unused_req_kind;
+  assign unused_req_kind = ^{req.size, req.burst};
+
+  // pick and translate
+  logic      [  NUM_OUT_ALL-1:0] match;
+  logic      [  NUM_OUT_ALL-1:0] match_first;
+  logic      [OUT_WIN_ALL_W-1:0] match_index;
+  logic      [       PAGE_W-1:0] match_page;
+  logic      [       PAGE_W-1:0] window_mask [NUM_OUT_ALL];
+  logic      [       PAGE_W-1:0] window_page [NUM_OUT_ALL];
+  logic      [       PAGE_W-1:0] req_page;
+  fw_issue_t                     lookup;
+
+  assign match = head_match_q & window_en;
   assign match_first = match & ~(match - 1'b1);
   assign req_page = PAGE_W'(req.addr[FW_ADDR_W-1:WIN_PAGE_LSB]);
 
+  // translation of every window, ahead of the pick
+  always_comb begin
+    for (int i = 0; i < NUM_OUT_ALL; i++) begin
+      window_mask[i] = PAGE_W'(regs_outbound_win_cfg[i/NUM_OUT_WINDOWS][i%NUM_OUT_WINDOWS].mask);
+      window_page[i] = (regs_outbound_win_cfg[i/NUM_OUT_WINDOWS][i%NUM_OUT_WINDOWS].xlat &
+                        ~window_mask[i]) | (req_page & window_mask[i]);
+    end
+  end
+
   always_comb begin
     match_index = '0;
-    match_xlat  = '0;
-    match_mask  = '0;
+    match_page  = '0;
     for (int i = 0; i < NUM_OUT_ALL; i++) begin
       if (match_first[i]) begin
         match_index = match_index | OUT_WIN_ALL_W'(i);
-        match_xlat = match_xlat | regs_outbound_win_cfg[i/NUM_OUT_WINDOWS][i%NUM_OUT_WINDOWS].xlat;
-        match_mask  = match_mask |
-            PAGE_W'(regs_outbound_win_cfg[i/NUM_OUT_WINDOWS][i%NUM_OUT_WINDOWS].mask);
+        match_page  = match_page | window_page[i];
       end
     end
   end
@@ -110,40 +147,41 @@ module gdv_outbound_lookup
   assign lookup.id = req.id;
   assign lookup.hit = (match != '0);
   assign lookup.window = match_index;
-  assign lookup.addr = {
-    (match_xlat & ~match_mask) | (req_page & match_mask), req.addr[WIN_PAGE_LSB-1:0]
-  };
+  assign lookup.addr = {match_page, req.addr[WIN_PAGE_LSB-1:0]};
   assign lookup.len = req.len;
 
-  // issue stage
-  logic      issue_valid_q;
-  fw_issue_t issue_q;
-  logic      issue_fire;
-  logic      issue_blocked;
+  // issue stage, with a skid entry so the request stage pops on registered state
+  logic                      issue_valid_q;
+  fw_issue_t                 issue_q;
+  logic      [FW_ADDR_W-1:0] issue_fw_addr_q;
+  logic                      skid_valid_q;
+  fw_issue_t                 skid_q;
+  logic      [FW_ADDR_W-1:0] skid_fw_addr_q;
+  logic                      issue_free;
+  logic                      issue_fire;
+  logic                      issue_blocked;
 
-  assign req_pop = req_valid && (!issue_valid_q || issue_fire);
+  assign req_pop = req_valid && !skid_valid_q;
+  assign issue_free = !issue_valid_q || issue_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_valid_q <= 1'b0;
-    end else if (req_pop) begin
-      issue_valid_q <= 1'b1;
-    end else if (issue_fire) begin
-      issue_valid_q <= 1'b0;
+      skid_valid_q  <= 1'b0;
+    end else begin
+      issue_valid_q <= skid_valid_q || req_pop || (issue_valid_q && !issue_fire);
+      skid_valid_q  <= !issue_free && (skid_valid_q || req_pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (req_pop) begin
-      issue_q <= lookup;
+    if (issue_free) begin
+      issue_q         <= skid_valid_q ? skid_q : lookup;
+      issue_fw_addr_q <= skid_valid_q ? skid_fw_addr_q : req.addr;
     end
-  end
-
-  logic [FW_ADDR_W-1:0] issue_fw_addr_q;
-
-  always_ff @(posedge clk) begin
     if (req_pop) begin
-      issue_fw_addr_q <= req.addr;
+      skid_q         <= lookup;
+      skid_fw_addr_q <= req.addr;
     end
   end
 

@@ -91,14 +91,15 @@ module gdv_regs_apb
     logic [HOST_USER_W-1:0] bar;
   } win_reg_t;
 
+  // the size is kept as its page mask to keep the decode out of the outbound lookup
   typedef struct packed {
     logic [OUT_PAGE_W-1:0] base;
-    logic [SIZE_W-1:0]     size;
+    logic [OUT_PAGE_W-1:0] mask;
     logic [IN_PAGE_W-1:0]  xlat;
   } out_reg_t;
 
   localparam win_reg_t WIN_RESET = '{size: WIN_SIZE_MIN, default: '0};
-  localparam out_reg_t OUT_RESET = '{size: WIN_SIZE_MIN, default: '0};
+  localparam out_reg_t OUT_RESET = '0;
 
 
   // address decode
@@ -216,6 +217,14 @@ module gdv_regs_apb
   logic     [ NUM_HOSTS-1:0][          CNT_W-1:0] fault_drop_cnt_q;
   logic     [ NUM_HOSTS-1:0][          CNT_W-1:0] mem_err_cnt_q;
 
+  // decode held from the setup phase
+  area_e                                          area_q;
+  field_e                                         field_q;
+  logic     [    HOST_W-1:0]                      area_host_q;
+  logic     [     WIN_W-1:0]                      area_window_q;
+  logic     [ OUT_WIN_W-1:0]                      area_out_window_q;
+  logic     [SPAD_IDX_W-1:0]                      area_spad_q;
+
   // access phase
   logic                                           apb_capture;
   logic                                           apb_access;
@@ -226,6 +235,9 @@ module gdv_regs_apb
   logic                                           write_ok;
   logic                                           addr_error_q;
   logic                                           ready_q;
+  logic                                           write_q;
+  logic                                           read_capture;
+  logic                                           read_done_q;
   logic     [APB_DATA_W-1:0]                      read_data;
   logic     [APB_DATA_W-1:0]                      read_data_q;
 
@@ -237,20 +249,20 @@ module gdv_regs_apb
   // window registers are locked while the window is enabled or still has traffic in flight
   always_comb begin
     write_blocked = 1'b0;
-    if (area == AREA_WIN) begin
-      write_blocked = win_en_q[area_host][area_window] ||
-          ingress_regs_win_busy[area_host][area_window];
-    end else if (area == AREA_OUT_WIN) begin
-      write_blocked = out_en_q[area_host][area_out_window];
+    if (area_q == AREA_WIN) begin
+      write_blocked = win_en_q[area_host_q][area_window_q] ||
+          ingress_regs_win_busy[area_host_q][area_window_q];
+    end else if (area_q == AREA_OUT_WIN) begin
+      write_blocked = out_en_q[area_host_q][area_out_window_q];
     end
   end
 
   // a size outside the window's range is refused rather than clamped
   always_comb begin
     size_bad = 1'b0;
-    if ((area == AREA_WIN) && (field == FIELD_SIZE)) begin
+    if ((area_q == AREA_WIN) && (field_q == FIELD_SIZE)) begin
       size_bad = (apb_pwdata[SIZE_W-1:0] < WIN_SIZE_MIN) || (apb_pwdata[SIZE_W-1:0] > WIN_SIZE_MAX);
-    end else if ((area == AREA_OUT_WIN) && (field == FIELD_SIZE)) begin
+    end else if ((area_q == AREA_OUT_WIN) && (field_q == FIELD_SIZE)) begin
       size_bad = (apb_pwdata[SIZE_W-1:0] < WIN_SIZE_MIN) || (apb_pwdata[SIZE_W-1:0] > OUT_SIZE_MAX);
     end
   end
@@ -268,15 +280,15 @@ module gdv_regs_apb
   logic [APB_DATA_W-1:0] wdata;
 
   assign wdata = apb_pwdata;
-  assign write_drr = write_ok && (area == AREA_DRR);
-  assign write_out_miss = write_ok && (area == AREA_OUT_MISS);
-  assign write_win = write_ok && (area == AREA_WIN);
-  assign write_host_ctrl = write_ok && (area == AREA_HOST_CTRL);
-  assign write_out_win = write_ok && (area == AREA_OUT_WIN);
-  assign write_out_ctrl = write_ok && (area == AREA_OUT_CTRL);
+  assign write_drr = write_ok && (area_q == AREA_DRR);
+  assign write_out_miss = write_ok && (area_q == AREA_OUT_MISS);
+  assign write_win = write_ok && (area_q == AREA_WIN);
+  assign write_host_ctrl = write_ok && (area_q == AREA_HOST_CTRL);
+  assign write_out_win = write_ok && (area_q == AREA_OUT_WIN);
+  assign write_out_ctrl = write_ok && (area_q == AREA_OUT_CTRL);
 
-  assign apb_spad_wr_valid = write_ok && (area == AREA_SPAD);
-  assign apb_spad_wr_index = area_spad;
+  assign apb_spad_wr_valid = write_ok && (area_q == AREA_SPAD);
+  assign apb_spad_wr_index = area_spad_q;
   assign apb_spad_wr_data = wdata;
 
   // inbound windows
@@ -284,19 +296,19 @@ module gdv_regs_apb
     if (!rst_n) begin
       win_q <= {(NUM_HOSTS * NUM_WINDOWS) {WIN_RESET}};
     end else if (write_win) begin
-      case (field)
-        FIELD_BASE_LO: win_q[area_host][area_window].base[19:0] <= wdata[31:12];
-        FIELD_BASE_HI: win_q[area_host][area_window].base[IN_PAGE_W-1:20] <= wdata;
-        FIELD_SIZE: win_q[area_host][area_window].size <= wdata[SIZE_W-1:0];
-        FIELD_XLAT_LO: win_q[area_host][area_window].xlat[19:0] <= wdata[31:12];
+      case (field_q)
+        FIELD_BASE_LO: win_q[area_host_q][area_window_q].base[19:0] <= wdata[31:12];
+        FIELD_BASE_HI: win_q[area_host_q][area_window_q].base[IN_PAGE_W-1:20] <= wdata;
+        FIELD_SIZE: win_q[area_host_q][area_window_q].size <= wdata[SIZE_W-1:0];
+        FIELD_XLAT_LO: win_q[area_host_q][area_window_q].xlat[19:0] <= wdata[31:12];
         FIELD_XLAT_HI:
-        win_q[area_host][area_window].xlat[XLAT_PAGE_W-1:20] <= wdata[XLAT_PAGE_W-21:0];
+        win_q[area_host_q][area_window_q].xlat[XLAT_PAGE_W-1:20] <= wdata[XLAT_PAGE_W-21:0];
         default: begin
-          win_q[area_host][area_window].rd         <= wdata[0];
-          win_q[area_host][area_window].wr         <= wdata[1];
-          win_q[area_host][area_window].persistent <= wdata[2];
-          win_q[area_host][area_window].group      <= wdata[5:4];
-          win_q[area_host][area_window].bar        <= wdata[10:8];
+          win_q[area_host_q][area_window_q].rd         <= wdata[0];
+          win_q[area_host_q][area_window_q].wr         <= wdata[1];
+          win_q[area_host_q][area_window_q].persistent <= wdata[2];
+          win_q[area_host_q][area_window_q].group      <= wdata[5:4];
+          win_q[area_host_q][area_window_q].bar        <= wdata[10:8];
         end
       endcase
     end
@@ -305,10 +317,10 @@ module gdv_regs_apb
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_en_q <= '0;
-    end else if (write_host_ctrl && (field == FIELD_SET_EN)) begin
-      win_en_q[area_host] <= win_en_q[area_host] | wdata[NUM_WINDOWS-1:0];
-    end else if (write_host_ctrl && (field == FIELD_CLR_EN)) begin
-      win_en_q[area_host] <= win_en_q[area_host] & ~wdata[NUM_WINDOWS-1:0];
+    end else if (write_host_ctrl && (field_q == FIELD_SET_EN)) begin
+      win_en_q[area_host_q] <= win_en_q[area_host_q] | wdata[NUM_WINDOWS-1:0];
+    end else if (write_host_ctrl && (field_q == FIELD_CLR_EN)) begin
+      win_en_q[area_host_q] <= win_en_q[area_host_q] & ~wdata[NUM_WINDOWS-1:0];
     end
   end
 
@@ -331,17 +343,25 @@ module gdv_regs_apb
   end
 
   // outbound windows
+  logic [OUT_PAGE_W-1:0] size_mask;
+
+  always_comb begin
+    for (int b = 0; b < OUT_PAGE_W; b++) begin
+      size_mask[b] = (b + WIN_PAGE_LSB < 32'(wdata[SIZE_W-1:0]));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_q <= {(NUM_HOSTS * NUM_OUT_WINDOWS) {OUT_RESET}};
     end else if (write_out_win) begin
-      case (field)
-        FIELD_BASE_LO: out_q[area_host][area_out_window].base[19:0] <= wdata[31:12];
+      case (field_q)
+        FIELD_BASE_LO: out_q[area_host_q][area_out_window_q].base[19:0] <= wdata[31:12];
         FIELD_BASE_HI:
-        out_q[area_host][area_out_window].base[OUT_PAGE_W-1:20] <= wdata[OUT_PAGE_W-21:0];
-        FIELD_SIZE: out_q[area_host][area_out_window].size <= wdata[SIZE_W-1:0];
-        FIELD_XLAT_LO: out_q[area_host][area_out_window].xlat[19:0] <= wdata[31:12];
-        default: out_q[area_host][area_out_window].xlat[IN_PAGE_W-1:20] <= wdata;
+        out_q[area_host_q][area_out_window_q].base[OUT_PAGE_W-1:20] <= wdata[OUT_PAGE_W-21:0];
+        FIELD_SIZE: out_q[area_host_q][area_out_window_q].mask <= size_mask;
+        FIELD_XLAT_LO: out_q[area_host_q][area_out_window_q].xlat[19:0] <= wdata[31:12];
+        default: out_q[area_host_q][area_out_window_q].xlat[IN_PAGE_W-1:20] <= wdata;
       endcase
     end
   end
@@ -359,14 +379,14 @@ module gdv_regs_apb
         en_set    = '0;
         en_clr    = '0;
         fault_clr = '0;
-        if (write_out_ctrl && (area_host == HOST_W'(h))) begin
-          if (field == FIELD_SET_EN) begin
+        if (write_out_ctrl && (area_host_q == HOST_W'(h))) begin
+          if (field_q == FIELD_SET_EN) begin
             en_set = wdata[NUM_OUT_WINDOWS-1:0];
           end
-          if (field == FIELD_CLR_EN) begin
+          if (field_q == FIELD_CLR_EN) begin
             en_clr = wdata[NUM_OUT_WINDOWS-1:0];
           end
-          if (field == FIELD_OUT_FAULT) begin
+          if (field_q == FIELD_OUT_FAULT) begin
             fault_clr = wdata[NUM_OUT_WINDOWS-1:0];
           end
         end
@@ -381,9 +401,7 @@ module gdv_regs_apb
       for (int w = 0; w < NUM_OUT_WINDOWS; w++) begin
         regs_outbound_win_cfg[h][w].en   = out_en_q[h][w];
         regs_outbound_win_cfg[h][w].base = out_q[h][w].base;
-        for (int b = 0; b < OUT_PAGE_W; b++) begin
-          regs_outbound_win_cfg[h][w].mask[b+WIN_PAGE_LSB] = (b + WIN_PAGE_LSB < 32'(out_q[h][w].size));
-        end
+        regs_outbound_win_cfg[h][w].mask = out_q[h][w].mask;
         regs_outbound_win_cfg[h][w].xlat = out_q[h][w].xlat;
       end
     end
@@ -394,7 +412,7 @@ module gdv_regs_apb
     if (!rst_n) begin
       weight_q <= {NUM_HOSTS{DRR_WEIGHT_W'(1)}};
     end else if (write_drr) begin
-      weight_q[area_host] <= wdata[DRR_WEIGHT_W-1:0];
+      weight_q[area_host_q] <= wdata[DRR_WEIGHT_W-1:0];
     end
   end
 
@@ -417,7 +435,23 @@ module gdv_regs_apb
     end
   end
 
-  // saturating event counters
+  // saturating event counters, one cycle behind their events
+  logic [NUM_HOSTS-1:0] fault_push_q;
+  logic [NUM_HOSTS-1:0] fault_drop_q;
+  logic [NUM_HOSTS-1:0] mem_err_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_push_q <= '0;
+      fault_drop_q <= '0;
+      mem_err_q    <= '0;
+    end else begin
+      fault_push_q <= ingress_regs_fault_push;
+      fault_drop_q <= ingress_regs_fault_drop;
+      mem_err_q    <= tracker_regs_err_count;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault_cnt_q      <= '0;
@@ -425,38 +459,56 @@ module gdv_regs_apb
       mem_err_cnt_q    <= '0;
     end else begin
       for (int h = 0; h < NUM_HOSTS; h++) begin
-        if (ingress_regs_fault_push[h] && (fault_cnt_q[h] != '1)) begin
+        if (fault_push_q[h] && (fault_cnt_q[h] != '1)) begin
           fault_cnt_q[h] <= fault_cnt_q[h] + 1'b1;
         end
-        if (ingress_regs_fault_drop[h] && (fault_drop_cnt_q[h] != '1)) begin
+        if (fault_drop_q[h] && (fault_drop_cnt_q[h] != '1)) begin
           fault_drop_cnt_q[h] <= fault_drop_cnt_q[h] + 1'b1;
         end
-        if (tracker_regs_err_count[h] && (mem_err_cnt_q[h] != '1)) begin
+        if (mem_err_q[h] && (mem_err_cnt_q[h] != '1)) begin
           mem_err_cnt_q[h] <= mem_err_cnt_q[h] + 1'b1;
         end
       end
     end
   end
 
-  // read data, captured in the setup phase
+  // read data, taken in the first access cycle
   win_reg_t win_sel;
   out_reg_t out_sel;
 
-  assign win_sel = win_q[area_host][area_window];
-  assign out_sel = out_q[area_host][area_out_window];
+  assign win_sel = win_q[area_host_q][area_window_q];
+  assign out_sel = out_q[area_host_q][area_out_window_q];
+
+  // size back from the top of the mask
+  logic [OUT_PAGE_W:0] out_sel_mask;
+  logic [  SIZE_W-1:0] out_sel_size;
+
+  assign out_sel_mask = {1'b0, out_sel.mask};
+
+  always_comb begin
+    out_sel_size = '0;
+    for (int b = 0; b < OUT_PAGE_W; b++) begin
+      if (out_sel_mask[b] && !out_sel_mask[b+1]) begin
+        out_sel_size = out_sel_size | SIZE_W'(b + WIN_PAGE_LSB + 1);
+      end
+    end
+    if (!out_sel_mask[0]) begin
+      out_sel_size = WIN_SIZE_MIN;
+    end
+  end
 
   always_comb begin
     read_data = '0;
-    case (area)
+    case (area_q)
       AREA_ID: read_data = BLOCK_ID;
       AREA_LINK: read_data = APB_DATA_W'(host_link_up);
-      AREA_DRR: read_data = APB_DATA_W'(weight_q[area_host]);
+      AREA_DRR: read_data = APB_DATA_W'(weight_q[area_host_q]);
       AREA_OUT_MISS: read_data = APB_DATA_W'(out_miss_q);
       AREA_MISS_LO: read_data = out_miss_addr_q[31:0];
       AREA_MISS_HI: read_data = APB_DATA_W'(out_miss_addr_q[FW_ADDR_W-1:32]);
-      AREA_SPAD: read_data = spad_apb_data[area_spad];
+      AREA_SPAD: read_data = spad_apb_data[area_spad_q];
       AREA_WIN: begin
-        case (field)
+        case (field_q)
           FIELD_BASE_LO: read_data = {win_sel.base[19:0], 12'h000};
           FIELD_BASE_HI: read_data = win_sel.base[IN_PAGE_W-1:20];
           FIELD_SIZE: read_data = APB_DATA_W'(win_sel.size);
@@ -472,28 +524,28 @@ module gdv_regs_apb
         endcase
       end
       AREA_HOST_CTRL: begin
-        case (field)
-          FIELD_EN: read_data = APB_DATA_W'(win_en_q[area_host]);
-          FIELD_BUSY: read_data = APB_DATA_W'(ingress_regs_win_busy[area_host]);
-          FIELD_FAULT_CNT: read_data = fault_cnt_q[area_host];
-          FIELD_FAULT_DROP_CNT: read_data = fault_drop_cnt_q[area_host];
-          FIELD_MEM_ERR_CNT: read_data = mem_err_cnt_q[area_host];
+        case (field_q)
+          FIELD_EN: read_data = APB_DATA_W'(win_en_q[area_host_q]);
+          FIELD_BUSY: read_data = APB_DATA_W'(ingress_regs_win_busy[area_host_q]);
+          FIELD_FAULT_CNT: read_data = fault_cnt_q[area_host_q];
+          FIELD_FAULT_DROP_CNT: read_data = fault_drop_cnt_q[area_host_q];
+          FIELD_MEM_ERR_CNT: read_data = mem_err_cnt_q[area_host_q];
           default: read_data = '0;
         endcase
       end
       AREA_OUT_WIN: begin
-        case (field)
+        case (field_q)
           FIELD_BASE_LO: read_data = {out_sel.base[19:0], 12'h000};
           FIELD_BASE_HI: read_data = APB_DATA_W'(out_sel.base[OUT_PAGE_W-1:20]);
-          FIELD_SIZE: read_data = APB_DATA_W'(out_sel.size);
+          FIELD_SIZE: read_data = APB_DATA_W'(out_sel_size);
           FIELD_XLAT_LO: read_data = {out_sel.xlat[19:0], 12'h000};
           default: read_data = out_sel.xlat[IN_PAGE_W-1:20];
         endcase
       end
       AREA_OUT_CTRL: begin
-        case (field)
-          FIELD_EN: read_data = APB_DATA_W'(out_en_q[area_host]);
-          FIELD_OUT_FAULT: read_data = APB_DATA_W'(out_fault_q[area_host]);
+        case (field_q)
+          FIELD_EN: read_data = APB_DATA_W'(out_en_q[area_host_q]);
+          FIELD_OUT_FAULT: read_data = APB_DATA_W'(out_fault_q[area_host_q]);
           default: read_data = '0;
         endcase
       end
@@ -504,23 +556,48 @@ module gdv_regs_apb
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q      <= 1'b0;
+      read_done_q  <= 1'b0;
       addr_error_q <= 1'b0;
     end else begin
-      ready_q <= apb_capture;
+      ready_q <= apb_capture || (ready_q && apb_psel && !apb_pready);
+      read_done_q <= read_capture && apb_psel;
       if (apb_capture) begin
         addr_error_q <= (area == AREA_NONE);
       end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q           <= 1'b0;
+      area_q            <= AREA_NONE;
+      field_q           <= FIELD_NONE;
+      area_host_q       <= '0;
+      area_window_q     <= '0;
+      area_out_window_q <= '0;
+      area_spad_q       <= '0;
+    end else if (apb_capture) begin
+      write_q           <= apb_pwrite;
+      area_q            <= area;
+      field_q           <= field;
+      area_host_q       <= area_host;
+      area_window_q     <= area_window;
+      area_out_window_q <= area_out_window;
+      area_spad_q       <= area_spad;
+    end
+  end
+
+  // a read waits one cycle to drive prdata from a flop
+  assign read_capture = ready_q && !write_q && !read_done_q;
+
   always_ff @(posedge clk) begin
-    if (apb_capture) begin
+    if (read_capture) begin
       read_data_q <= read_data;
     end
   end
 
-  assign apb_pready  = ready_q;
-  assign apb_prdata  = apb_pwrite ? '0 : read_data_q;
-  assign apb_pslverr = ready_q && apb_access && (apb_pwrite ? write_error : addr_error_q);
+  assign apb_pready  = ready_q && (write_q || read_done_q);
+  assign apb_prdata  = read_done_q ? read_data_q : '0;
+  assign apb_pslverr = apb_pready && apb_access && (write_q ? write_error : addr_error_q);
 
 endmodule

@@ -7,6 +7,10 @@ module gdv_outbound_lookup_chk
     input logic                                          lookup_issue_valid,
     input logic                                          issue_lookup_ready,
     input logic                                          merge_lookup_done_valid,
+    input logic                                          head_valid_q,
+    input logic                                          spare_valid_q,
+    input logic                                          issue_valid_q,
+    input logic                                          skid_valid_q,
     input logic [OUT_ID_ENTRIES-1:0]                     entry_valid_q,
     input logic [OUT_ID_ENTRIES-1:0][       FW_ID_W-1:0] entry_id_q,
     input logic [OUT_ID_ENTRIES-1:0][OUT_INFLIGHT_W-1:0] entry_count_q,
@@ -30,6 +34,10 @@ module gdv_outbound_lookup_chk
           entry_valid_q[e] && entry_valid_q[f] |-> entry_id_q[e] != entry_id_q[f]);
     end
   end
+
+  // the spare and skid entries fill only behind the one they back
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid_q |-> head_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> issue_valid_q);
 
   // an offered burst stays offered
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -82,6 +82,8 @@ module gdv_regs_chk
       ));
       assert property (@(posedge clk) disable iff (!rst_n)
           outbound_regs_win_fault[h][w] |=> !regs_outbound_win_cfg[h][w].en);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ((regs_outbound_win_cfg[h][w].mask + 1'b1) & regs_outbound_win_cfg[h][w].mask) == '0);
     end
   end
 
