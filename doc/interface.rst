@@ -296,7 +296,8 @@ APB
    * - ``apb_pready``
      - out
      - 1
-     - High in every access phase once the block is out of reset
+     - High in the first access cycle of a write and the second access cycle of a read, once the block is out of
+       reset
    * - ``apb_prdata``, ``apb_pslverr``
      - out
      - 32, 1
@@ -796,7 +797,8 @@ On each host outbound master, records and messages take priority over firmware t
 Management file (APB)
 ---------------------
 
-The management file is an APB4 slave with zero wait states. A write must set all four bits of ``apb_pstrb``. An
+The management file is an APB4 slave. A write completes in its first access cycle and a read in its second (one
+wait state), with PREADY low in between. A write must set all four bits of ``apb_pstrb``. An
 address that is not 4-byte aligned or names no register, and a write with other strobes, get PSLVERR and have no
 effect. A write to a read-only register is ignored without error, and a write-only register reads as 0.
 
