@@ -60,6 +60,7 @@ model-test:
 TOP_VERILATE = $(SIM_VERILATE)
 -include dv/dv.mk
 -include dv/mutants/mutants.mk
+-include dv/formal/formal.mk
 
 model:
 	$(MAKE) -C dv/murphi
