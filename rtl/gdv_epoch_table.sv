@@ -3,6 +3,8 @@ module gdv_epoch_table
 (
     input  logic                                  clk,
     input  logic                                  rst_n,
+    input  logic                                  claim_valid,
+    input  logic [   GROUP_W-1:0]                 claim_group,
     input  logic                                  inc_valid,
     input  logic [   GROUP_W-1:0]                 inc_group,
     input  logic                                  close_valid,
@@ -22,15 +24,18 @@ module gdv_epoch_table
 
   logic [NUM_GROUPS-1:0][   EPOCH_W-1:0]                    current_q;
   logic [NUM_GROUPS-1:0][ PENDING_W-1:0]                    pending_q;
+  logic [NUM_GROUPS-1:0][ PENDING_W-1:0]                    pending_ahead_q;
   logic [NUM_GROUPS-1:0][NUM_EPOCHS-1:0][EPOCH_COUNT_W-1:0] count_q;
   logic [NUM_GROUPS-1:0][NUM_EPOCHS-1:0]                    busy_q;
   logic [NUM_GROUPS-1:0][NUM_EPOCHS-1:0]                    err_q;
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
     logic               group_close;
+    logic               group_claim;
     logic [EPOCH_W-1:0] oldest;
 
     assign group_close = close_valid && (close_group == GROUP_W'(g));
+    assign group_claim = claim_valid && (claim_group == GROUP_W'(g));
     assign oldest      = current_q[g] - EPOCH_W'(pending_q[g]);
 
     // pointer and pending flushes
@@ -48,9 +53,16 @@ module gdv_epoch_table
       end
     end
 
-    // a close in stage 2 this cycle counts as pending already
-    assign full[g]    = (pending_q[g] == PENDING_W'(NUM_EPOCHS))
-                     || (group_close && (pending_q[g] == PENDING_W'(NUM_EPOCHS - 1)));
+    // pending flushes with the close in stage 2 included, so full needs no stage-2 input
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_ahead_q[g] <= '0;
+      end else if (group_claim != free[g]) begin
+        pending_ahead_q[g] <= group_claim ? pending_ahead_q[g] + 1'b1 : pending_ahead_q[g] - 1'b1;
+      end
+    end
+
+    assign full[g]    = (pending_ahead_q[g] == PENDING_W'(NUM_EPOCHS));
     assign current[g] = current_q[g];
 
     for (genvar e = 0; e < NUM_EPOCHS; e++) begin : g_epoch

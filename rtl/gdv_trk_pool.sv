@@ -9,6 +9,7 @@ module gdv_trk_pool
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
+    input  logic [NUM_HOSTS-1:0]              claim_valid,
     input  logic                              alloc_valid,
     input  logic [   HOST_W-1:0]              alloc_host,
     output logic [  INDEX_W-1:0]              alloc_index,
@@ -17,20 +18,63 @@ module gdv_trk_pool
     output logic [NUM_HOSTS-1:0]              can_alloc
 );
 
+  localparam int unsigned SPARE_INIT = NUM - NUM_HOSTS * RESERVE;
+  localparam int unsigned NUM_STEPS = 4;
+  localparam int unsigned FLAGS_W = 3;
+
+  function automatic logic count_below(input logic [COUNT_W-1:0] count, input int limit);
+    return (limit > 0) && (count < COUNT_W'(limit));
+  endfunction
+
   logic [      NUM-1:0][INDEX_W-1:0] list_q;
   logic [  INDEX_W-1:0]              rd_ptr_q;
   logic [  INDEX_W-1:0]              wr_ptr_q;
-  logic [  COUNT_W-1:0]              free_count_q;
-  logic [NUM_HOSTS-1:0][COUNT_W-1:0] host_count_q;
+  logic [NUM_HOSTS-1:0]              push_valid_q;
+  logic [NUM_HOSTS-1:0][INDEX_W-1:0] push_index_q;
   logic [NUM_HOSTS-1:0][INDEX_W-1:0] push_ptr;
   logic [  COUNT_W-1:0]              push_count;
+  logic [  COUNT_W-1:0]              free_count;
+  logic [NUM_HOSTS-1:0][COUNT_W-1:0] host_count_q;
+  logic [NUM_HOSTS-1:0]              below_cap_q;
+  logic [NUM_HOSTS-1:0]              below_reserve_q;
+  logic [NUM_HOSTS-1:0]              above_reserve_q;
+  logic [NUM_HOSTS-1:0]              spare_give;
+  logic [NUM_HOSTS-1:0]              spare_claim_take;
+  logic                              spare_take;
+  logic [  COUNT_W-1:0]              spare_q;
+  logic [  COUNT_W-1:0]              spare_keep;
+  logic [  COUNT_W-1:0]              spare_less;
+  logic                              shared_q;
+
+  // only the checkers and proofs read free_count_q, because allocation uses spare_q
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  COUNT_W-1:0]              free_count_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // register the frees before the list to keep the retire logic off the list entries. the flags
+  // count a free at once, yet the first allocation it allows pops after the entry is written.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_valid_q <= '0;
+    end else begin
+      push_valid_q <= free_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_valid != '0) begin
+      push_index_q <= free_index;
+    end
+  end
 
   // push slots in host order
   always_comb begin
     push_count = '0;
+    free_count = '0;
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
       push_ptr[h] = wr_ptr_q + INDEX_W'(push_count);
-      push_count  = push_count + COUNT_W'(free_valid[h]);
+      push_count  = push_count + COUNT_W'(push_valid_q[h]);
+      free_count  = free_count + COUNT_W'(free_valid[h]);
     end
   end
 
@@ -43,9 +87,9 @@ module gdv_trk_pool
       entry_push = 1'b0;
       entry_data = '0;
       for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
-        if (free_valid[h] && (push_ptr[h] == INDEX_W'(i))) begin
+        if (push_valid_q[h] && (push_ptr[h] == INDEX_W'(i))) begin
           entry_push = 1'b1;
-          entry_data = free_index[h];
+          entry_data = push_index_q[h];
         end
       end
     end
@@ -71,17 +115,20 @@ module gdv_trk_pool
       if (push_count != '0) begin
         wr_ptr_q <= wr_ptr_q + INDEX_W'(push_count);
       end
-      if (alloc_valid || (push_count != '0)) begin
-        free_count_q <= free_count_q + push_count - COUNT_W'(alloc_valid);
+      if (alloc_valid || (free_count != '0)) begin
+        free_count_q <= free_count_q + free_count - COUNT_W'(alloc_valid);
       end
     end
   end
 
   assign alloc_index = list_q[rd_ptr_q];
 
-  // per-host counts
+  // per-host counts and limit flags
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-    logic host_alloc;
+    logic                              host_alloc;
+    logic [NUM_STEPS-1:0][FLAGS_W-1:0] flags_at;
+    logic [  FLAGS_W-1:0]              flags_idle;
+    logic [  FLAGS_W-1:0]              flags_claim;
 
     assign host_alloc = alloc_valid && (alloc_host == HOST_W'(h));
 
@@ -92,26 +139,70 @@ module gdv_trk_pool
         host_count_q[h] <= host_alloc ? host_count_q[h] + 1'b1 : host_count_q[h] - 1'b1;
       end
     end
-  end
 
-  // reserve and cap, with the stage-2 allocation counted as done
-  always_comb begin
-    logic [NUM_HOSTS-1:0][COUNT_W-1:0] count_ahead;
-    logic [  COUNT_W-1:0]              free_ahead;
-    logic [  COUNT_W-1:0]              reserved;
+    // the flags count the stage-2 allocation and the grant that follows it. every step the count can
+    // take (alloc plus claim minus free, -1 to 2) is compared with host_count_q alone, and the late
+    // claim selects last, to keep the grant out of any adder.
+    for (genvar k = 0; k < NUM_STEPS; k++) begin : g_step
+      assign flags_at[k] = {
+        count_below(host_count_q[h], CAP + 1 - k),
+        count_below(host_count_q[h], RESERVE + 1 - k),
+        !count_below(host_count_q[h], RESERVE + 2 - k)
+      };
+    end
 
-    free_ahead = free_count_q - COUNT_W'(alloc_valid);
-    reserved   = '0;
-    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
-      count_ahead[h] = host_count_q[h] + COUNT_W'(alloc_valid && (alloc_host == HOST_W'(h)));
-      if (count_ahead[h] < COUNT_W'(RESERVE)) begin
-        reserved = reserved + COUNT_W'(RESERVE) - count_ahead[h];
+    always_comb begin
+      if (free_valid[h] && !host_alloc) begin
+        flags_idle  = flags_at[0];
+        flags_claim = flags_at[1];
+      end else if (host_alloc && !free_valid[h]) begin
+        flags_idle  = flags_at[2];
+        flags_claim = flags_at[3];
+      end else begin
+        flags_idle  = flags_at[1];
+        flags_claim = flags_at[2];
       end
     end
-    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
-      can_alloc[h] = (count_ahead[h] < COUNT_W'(CAP))
-                  && ((count_ahead[h] < COUNT_W'(RESERVE)) || (free_ahead > reserved));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        below_cap_q[h]     <= 1'b1;
+        below_reserve_q[h] <= 1'b1;
+        above_reserve_q[h] <= 1'b0;
+      end else begin
+        {below_cap_q[h], below_reserve_q[h], above_reserve_q[h]} <= claim_valid[h] ? flags_claim
+                                                                                    : flags_idle;
+      end
     end
+
+    // a claim on this host either cancels its own give or takes from the spare
+    assign spare_give[h] = free_valid[h] && above_reserve_q[h];
+    assign spare_claim_take[h] = free_valid[h] ? above_reserve_q[h] : !below_reserve_q[h];
+  end
+
+  // trackers free beyond every host's unused reserve
+  always_comb begin
+    spare_keep = spare_q;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      spare_keep = spare_keep + COUNT_W'(spare_give[h]);
+    end
+  end
+
+  assign spare_less = spare_keep - 1'b1;
+  assign spare_take = (claim_valid & spare_claim_take) != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_q  <= COUNT_W'(SPARE_INIT);
+      shared_q <= (SPARE_INIT != 0);
+    end else begin
+      spare_q  <= spare_take ? spare_less : spare_keep;
+      shared_q <= spare_take ? (spare_less != '0) : (spare_keep != '0);
+    end
+  end
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_grant
+    assign can_alloc[h] = below_cap_q[h] && (below_reserve_q[h] || shared_q);
   end
 
 endmodule

@@ -29,6 +29,8 @@ module gdv_wr_order
   logic [      NUM_HOSTS-1:0]              head_valid_q;
   logic [      NUM_HOSTS-1:0][STATE_W-1:0] head_state_q;
   logic [      NUM_HOSTS-1:0]              inflight_q;
+  logic [      NUM_HOSTS-1:0]              head_mark_q;
+  logic [      NUM_HOSTS-1:0][INDEX_W-1:0] link_q;
 
   logic [      NUM_HOSTS-1:0]              head_avail;
   logic [      NUM_HOSTS-1:0]              head_marked;
@@ -49,12 +51,13 @@ module gdv_wr_order
     logic host_b;
     logic bypass;
     logic [COUNT_W-1:0] remaining;
+    logic host_link;
 
     assign host_alloc = alloc_valid && (alloc_host == HOST_W'(h));
     assign host_b = b_valid && (b_host == HOST_W'(h));
 
     assign head_avail[h] = head_valid_q[h] || inflight_q[h];
-    assign head_marked[h] = mark_q[head_q[h]];
+    assign head_marked[h] = head_mark_q[h];
 
     assign retire_drop[h] = !host_b && (count_q[h] != '0) && head_avail[h] && head_marked[h];
     assign pop[h] = host_b || retire_drop[h];
@@ -67,7 +70,8 @@ module gdv_wr_order
 
     assign fetch_want[h] = (pop[h] && (count_q[h] > COUNT_W'(1)))
                         || ((count_q[h] != '0) && !head_valid_q[h] && !inflight_q[h]);
-    assign fetch_addr[h] = pop[h] ? next_q[head_q[h]] : head_q[h];
+    assign host_link = host_alloc && (remaining != '0);
+    assign fetch_addr[h] = pop[h] ? link_q[h] : head_q[h];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -83,7 +87,7 @@ module gdv_wr_order
         if (bypass) begin
           head_q[h] <= alloc_index;
         end else if (pop[h]) begin
-          head_q[h] <= next_q[head_q[h]];
+          head_q[h] <= link_q[h];
         end
         if (host_alloc) begin
           tail_q[h] <= alloc_index;
@@ -96,6 +100,30 @@ module gdv_wr_order
           head_valid_q[h] <= 1'b1;
         end
         inflight_q[h] <= fetch_grant[h];
+      end
+    end
+
+    // link_q mirrors next_q[head_q] whenever the host holds two trackers or more, so a pop reads no list
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        link_q[h] <= '0;
+      end else if (pop[h] && !bypass) begin
+        link_q[h] <= (host_link && (count_q[h] == COUNT_W'(2))) ? alloc_index : next_q[link_q[h]];
+      end else if (!pop[h] && host_link && (count_q[h] == COUNT_W'(1))) begin
+        link_q[h] <= alloc_index;
+      end
+    end
+
+    // the head's drop mark moves with the head, so retire never reads mark_q through head_q
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_mark_q[h] <= 1'b0;
+      end else if (bypass) begin
+        head_mark_q[h] <= drop_valid && (drop_index == alloc_index);
+      end else if (pop[h]) begin
+        head_mark_q[h] <= mark_q[link_q[h]] || (drop_valid && (drop_index == link_q[h]));
+      end else if (drop_valid && (drop_index == head_q[h])) begin
+        head_mark_q[h] <= 1'b1;
       end
     end
 

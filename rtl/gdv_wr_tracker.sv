@@ -49,14 +49,21 @@ module gdv_wr_tracker
   logic       [  NUM_HOSTS-1:0]                               s1_line_hit;
   logic       [  NUM_HOSTS-1:0]                               s1_eligible;
   logic       [  NUM_HOSTS-1:0]                               s1_grant;
+  logic       [  NUM_HOSTS-1:0]                               s1_write;
+  logic       [  NUM_HOSTS-1:0]                               s1_read;
+  logic       [  NUM_HOSTS-1:0]                               s1_close;
   logic       [     HOST_W-1:0]                               s1_host;
+  seg_t                                                       s1_seg;
+  logic                                                       s1_hit;
+  logic       [LINE_HASH_W-1:0]                               s1_index;
+  logic       [ LINE_BANKS-1:0]                               s1_banks;
+  logic       [  NUM_HOSTS-1:0]                               link_up_q;
 
   // stage 2
   logic                                                       s2_valid_q;
   logic       [     HOST_W-1:0]                               s2_host_q;
   seg_t                                                       s2_seg_q;
   logic                                                       s2_hit_q;
-  logic                                                       s2_down_q;
   logic       [LINE_HASH_W-1:0]                               s2_line_index_q;
   logic       [ LINE_BANKS-1:0]                               s2_line_banks_q;
   logic                                                       s2_write;
@@ -106,9 +113,11 @@ module gdv_wr_tracker
   // out of reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q <= 1'b0;
+      run_q     <= 1'b0;
+      link_up_q <= '0;
     end else begin
-      run_q <= 1'b1;
+      run_q     <= 1'b1;
+      link_up_q <= host_link_up;
     end
   end
 
@@ -116,6 +125,10 @@ module gdv_wr_tracker
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_s1
     assign s1_line_index[h] = line_hash(ingress_tracker_seg[h].addr);
     assign s1_line_banks[h] = line_banks(ingress_tracker_seg[h].addr, ingress_tracker_seg[h].beats);
+    assign s1_write[h] = s1_grant[h] && (ingress_tracker_seg[h].op == SEG_WRITE);
+    assign s1_read[h] = s1_grant[h] && (ingress_tracker_seg[h].op == SEG_READ);
+    assign s1_close[h] = s1_grant[h] && ((ingress_tracker_seg[h].op == SEG_FLUSH)
+                                       || (ingress_tracker_seg[h].op == SEG_SYNC));
 
     always_comb begin
       unique case (ingress_tracker_seg[h].op)
@@ -154,12 +167,21 @@ module gdv_wr_tracker
       .grant  (s1_grant)
   );
 
+  // and-or select on the one-hot grant
   always_comb begin
-    s1_host = '0;
+    s1_host  = '0;
+    s1_seg   = '0;
+    s1_hit   = 1'b0;
+    s1_index = '0;
+    s1_banks = '0;
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
       if (s1_grant[h]) begin
-        s1_host = HOST_W'(h);
+        s1_host = s1_host | HOST_W'(h);
       end
+      s1_seg   = s1_seg | (ingress_tracker_seg[h] & {$bits(seg_t) {s1_grant[h]}});
+      s1_hit   = s1_hit | (s1_line_hit[h] && s1_grant[h]);
+      s1_index = s1_index | (s1_line_index[h] & {LINE_HASH_W{s1_grant[h]}});
+      s1_banks = s1_banks | (s1_line_banks[h] & {LINE_BANKS{s1_grant[h]}});
     end
   end
 
@@ -177,11 +199,10 @@ module gdv_wr_tracker
   always_ff @(posedge clk) begin
     if (s1_grant != '0) begin
       s2_host_q       <= s1_host;
-      s2_seg_q        <= ingress_tracker_seg[s1_host];
-      s2_hit_q        <= s1_line_hit[s1_host];
-      s2_down_q       <= !host_link_up[s1_host];
-      s2_line_index_q <= s1_line_index[s1_host];
-      s2_line_banks_q <= s1_line_banks[s1_host];
+      s2_seg_q        <= s1_seg;
+      s2_hit_q        <= s1_hit;
+      s2_line_index_q <= s1_index;
+      s2_line_banks_q <= s1_banks;
     end
   end
 
@@ -190,7 +211,8 @@ module gdv_wr_tracker
   assign s2_read = s2_valid_q && (s2_seg_q.op == SEG_READ);
   assign s2_close = s2_valid_q && ((s2_seg_q.op == SEG_FLUSH) || (s2_seg_q.op == SEG_SYNC));
   assign s2_reg = s2_valid_q && ((s2_seg_q.op == SEG_REG_WRITE) || (s2_seg_q.op == SEG_REG_READ));
-  assign s2_stale = s2_seg_q.stale || s2_down_q || !host_link_up[s2_host_q];
+  // link_up_q holds the link state seen in stage 1
+  assign s2_stale = s2_seg_q.stale || !link_up_q[s2_host_q] || !host_link_up[s2_host_q];
   assign s2_row_addr = {s2_seg_q.addr[MEM_ADDR_W-1:ROW_LSB], ROW_LSB'(0)};
   assign s2_rows = seg_rows(s2_seg_q.addr, s2_seg_q.beats);
   assign s2_epoch = epoch_current[s2_host_q][s2_seg_q.group];
@@ -313,6 +335,8 @@ module gdv_wr_tracker
     gdv_epoch_table u_epoch_table (
         .clk        (clk),
         .rst_n      (rst_n),
+        .claim_valid(s1_close[h]),
+        .claim_group(ingress_tracker_seg[h].group),
         .inc_valid  (s2_write && s2_mine && s2_seg_q.persistent),
         .inc_group  (s2_seg_q.group),
         .close_valid(s2_close && s2_mine),
@@ -331,10 +355,12 @@ module gdv_wr_tracker
     gdv_held_reads u_held_reads (
         .clk       (clk),
         .rst_n     (rst_n),
+        .claim     (s1_read[h] && s1_line_hit[h]),
         .push      (held_push[h]),
         .push_data (held_push_data),
         .pop       (held_pop[h]),
         .retire_seq(retire_seq_q[h]),
+        .retire    (retire_valid[h]),
         .head      (held_head[h]),
         .head_ready(held_head_ready[h]),
         .block     (held_block[h])
@@ -397,6 +423,7 @@ module gdv_wr_tracker
   ) u_wr_pool (
       .clk        (clk),
       .rst_n      (rst_n),
+      .claim_valid(s1_write),
       .alloc_valid(s2_write),
       .alloc_host (s2_host_q),
       .alloc_index(wr_alloc_index),
@@ -412,6 +439,7 @@ module gdv_wr_tracker
   ) u_rd_pool (
       .clk        (clk),
       .rst_n      (rst_n),
+      .claim_valid(s1_read),
       .alloc_valid(s2_read),
       .alloc_host (s2_host_q),
       .alloc_index(rd_alloc_index),

@@ -15,6 +15,7 @@ module gdv_epoch_table_chk
     input logic [NUM_GROUPS-1:0]                                    free,
     input logic [NUM_GROUPS-1:0][   EPOCH_W-1:0]                    current_q,
     input logic [NUM_GROUPS-1:0][ PENDING_W-1:0]                    pending_q,
+    input logic [NUM_GROUPS-1:0][ PENDING_W-1:0]                    pending_ahead_q,
     input logic [NUM_GROUPS-1:0][NUM_EPOCHS-1:0][EPOCH_COUNT_W-1:0] count_q
 );
 
@@ -28,6 +29,10 @@ module gdv_epoch_table_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       group_close && !free[g] |-> pending_q[g] < PENDING_W'(NUM_EPOCHS));
     assert property (@(posedge clk) disable iff (!rst_n) free[g] |-> pending_q[g] != '0);
+
+    // the early count differs only by the close in stage 2
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pending_ahead_q[g] == pending_q[g] + PENDING_W'(group_close));
 
     // a write never counts into a closed epoch
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -3,14 +3,19 @@ module gdv_wr_order_chk
 #(
     localparam int unsigned COUNT_W = $clog2(NUM_WR_TRACKERS + 1)
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              b_valid,
-    input logic [   HOST_W-1:0]              b_host,
-    input logic [NUM_HOSTS-1:0][COUNT_W-1:0] count_q,
-    input logic [NUM_HOSTS-1:0]              head_avail,
-    input logic [NUM_HOSTS-1:0]              head_marked,
-    input logic [NUM_HOSTS-1:0]              fetch_grant
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     b_valid,
+    input logic [         HOST_W-1:0]               b_host,
+    input logic [      NUM_HOSTS-1:0][ COUNT_W-1:0] count_q,
+    input logic [NUM_WR_TRACKERS-1:0][WR_TRK_W-1:0] next_q,
+    input logic [NUM_WR_TRACKERS-1:0]               mark_q,
+    input logic [      NUM_HOSTS-1:0][WR_TRK_W-1:0] head_q,
+    input logic [      NUM_HOSTS-1:0][WR_TRK_W-1:0] link_q,
+    input logic [      NUM_HOSTS-1:0]               head_mark_q,
+    input logic [      NUM_HOSTS-1:0]               head_avail,
+    input logic [      NUM_HOSTS-1:0]               head_marked,
+    input logic [      NUM_HOSTS-1:0]               fetch_grant
 );
 
   // a b always finds its tracker's state read ahead and unmarked
@@ -22,6 +27,12 @@ module gdv_wr_order_chk
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     assert property (@(posedge clk) disable iff (!rst_n) count_q[h] <= COUNT_W'(WR_CAP));
+
+    // head copies agree with the list
+    assert property (@(posedge clk) disable iff (!rst_n)
+      count_q[h] > COUNT_W'(1) |-> link_q[h] == next_q[head_q[h]]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      count_q[h] != '0 |-> head_mark_q[h] == mark_q[head_q[h]]);
   end
 
 endmodule
