@@ -22,16 +22,29 @@ module gdv_rd_buffer
   logic [          1:0]                 bank_read;
   logic [          1:0][BANK_ROW_W-1:0] bank_read_row;
   logic [          1:0][BANK_ROW_W-1:0] bank_addr;
+  logic [          1:0][BANK_ROW_W-1:0] read_row_q;
 
-  // row status, read alongside the row data
+  // row status
   always_ff @(posedge clk) begin
     if (arrive_buffer_wr_valid_a1) begin
       row_resp_q[arrive_buffer_wr_row_a1] <= arrive_buffer_wr_resp_a1;
     end
+  end
+
+  // the status is selected from the registered row in the cycle the data comes out, to keep the
+  // arbiter off the 256-way select. a granted bank takes no write, so the flops still hold the
+  // value they had at the grant.
+  always_ff @(posedge clk) begin
     for (int b = 0; b < 2; b++) begin
       if (bank_read[b]) begin
-        buffer_return_rd_resp[b] <= row_resp_q[{bank_read_row[b], 1'(b)}];
+        read_row_q[b] <= bank_read_row[b];
       end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      buffer_return_rd_resp[b] = row_resp_q[{read_row_q[b], 1'(b)}];
     end
   end
 

@@ -30,6 +30,8 @@ module gdv_rd_order
     output logic          [ RD_SLOTS-1:0] order_return_stale
 );
 
+  localparam int unsigned PICK_W = $bits(rd_pick_t);
+
   // slot state
   logic      [ RD_SLOTS-1:0]                    allocated_q;
   logic      [ RD_SLOTS-1:0]                    picked_q;
@@ -68,9 +70,18 @@ module gdv_rd_order
   logic      [ RD_SLOTS-1:0]                    eligible_q;
   logic      [ RD_SLOTS-1:0]                    candidate;
   logic      [ RD_SLOTS-1:0]                    eligible_upper;
-  logic      [ RD_SLOTS-1:0]                    pick_onehot;
-  logic      [RD_SLOT_W-1:0]                    pick_slot;
+  logic      [ RD_SLOTS-1:0]                    candidate_next;
+  logic      [ RD_SLOTS-1:0]                    eligible_upper_next;
+  logic                                         choice_valid;
+  logic      [ RD_SLOTS-1:0]                    upper_q;
+  logic      [ RD_SLOTS-1:0]                    choice;
+  logic      [RD_SLOT_W-1:0]                    choice_slot;
+  logic                                         pick_valid_q;
+  logic      [ RD_SLOTS-1:0]                    pick_onehot_q;
+  logic      [RD_SLOT_W-1:0]                    pick_slot_q;
   logic                                         pick_fire;
+  rd_pick_t  [ RD_SLOTS-1:0]                    slot_view;
+  logic      [   PICK_W-1:0]                    pick_bits;
   logic                                         release_slot;
 
   function automatic logic [RD_SLOT_W-1:0] onehot_index(input logic [RD_SLOTS-1:0] onehot);
@@ -92,6 +103,21 @@ module gdv_rd_order
     return vector & ~below;
   endfunction
 
+  // index of the lowest set bit by a tree of halves, so it runs beside lowest_set and not after it
+  function automatic logic [RD_SLOT_W-1:0] lowest_index(input logic [RD_SLOTS-1:0] vector);
+    logic [RD_SLOTS-1:0] found;
+    logic [RD_SLOTS-1:0][RD_SLOT_W-1:0] index;
+    found = vector;
+    index = '0;
+    for (int level = 0; level < RD_SLOT_W; level++) begin
+      for (int node = 0; node < (RD_SLOTS >> (level + 1)); node++) begin
+        index[node] = found[2*node] ? index[2*node] : (index[2*node+1] | RD_SLOT_W'(1 << level));
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return index[0];
+  endfunction
+
   // predecessor of a new slot with the same id
   always_comb begin
     for (int s = 0; s < RD_SLOTS; s++) begin
@@ -99,7 +125,7 @@ module gdv_rd_order
     end
   end
 
-  assign alloc_blocked = (id_match & ~(pick_onehot &{RD_SLOTS{pick_fire}})) != '0;
+  assign alloc_blocked = (id_match & ~(pick_onehot_q &{RD_SLOTS{pick_fire}})) != '0;
   assign alloc_wait_on = onehot_index(id_match);
 
   // responses for stale or answered slots are dropped
@@ -133,39 +159,97 @@ module gdv_rd_order
     end
   end
 
-  // oldest first from the free pointer
-  always_comb begin
-    candidate = eligible_q & ~picked_q;
-    for (int s = 0; s < RD_SLOTS; s++) begin
-      eligible_upper[s] = candidate[s] && (RD_SLOT_W'(s) >= free_ptr_q);
+  // slots at or above the free pointer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upper_q <= '1;
+    end else if (release_slot) begin
+      if (free_ptr_q == RD_SLOT_W'(RD_SLOTS - 1)) begin
+        upper_q <= '1;
+      end else begin
+        upper_q[free_ptr_q] <= 1'b0;
+      end
     end
   end
 
-  assign pick_onehot = (eligible_upper != '0) ? lowest_set(eligible_upper) : lowest_set(candidate);
-  assign pick_slot = onehot_index(pick_onehot);
-  assign order_return_pick_valid = candidate != '0;
-  assign pick_fire = order_return_pick_valid && return_order_pick_ready;
+  // oldest first from the free pointer, chosen again every cycle. a pick that fires must be left
+  // out, because its picked_q bit is set only in the next cycle. both choices are made and the
+  // handshake selects one at the end, to keep it off the search.
+  assign candidate = eligible_q & ~picked_q;
+  assign candidate_next = candidate & ~pick_onehot_q;
+  assign eligible_upper = candidate & upper_q;
+  assign eligible_upper_next = candidate_next & upper_q;
 
   always_comb begin
-    order_return_pick.slot = pick_slot;
-    order_return_pick.id   = id_q[pick_slot];
-    order_return_pick.len  = len_q[pick_slot];
-    if (stale_q[pick_slot] || fault_q[pick_slot]) begin
-      order_return_pick.mode = PICK_ZERO;
-    end else if (rsp_valid_q[pick_slot]) begin
-      order_return_pick.mode = PICK_REG;
+    if (pick_fire) begin
+      choice_valid = candidate_next != '0;
+      if (eligible_upper_next != '0) begin
+        choice = lowest_set(eligible_upper_next);
+        choice_slot = lowest_index(eligible_upper_next);
+      end else begin
+        choice = lowest_set(candidate_next);
+        choice_slot = lowest_index(candidate_next);
+      end
     end else begin
-      order_return_pick.mode = PICK_MEM;
+      choice_valid = candidate != '0;
+      if (eligible_upper != '0) begin
+        choice = lowest_set(eligible_upper);
+        choice_slot = lowest_index(eligible_upper);
+      end else begin
+        choice = lowest_set(candidate);
+        choice_slot = lowest_index(candidate);
+      end
     end
-    order_return_pick.seg_valid   = seg_valid_q[pick_slot];
-    order_return_pick.seg_arrived = seg_arrived_q[pick_slot];
-    if (arrive_order_valid_a2 && (arrive_order_slot_a2 == pick_slot)) begin
+  end
+
+  // the pick is registered and its fields are selected from the one-hot in the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q  <= 1'b0;
+      pick_onehot_q <= '0;
+      pick_slot_q   <= '0;
+    end else begin
+      pick_valid_q  <= choice_valid;
+      pick_onehot_q <= choice;
+      pick_slot_q   <= choice_slot;
+    end
+  end
+
+  assign order_return_pick_valid = pick_valid_q;
+  assign pick_fire = pick_valid_q && return_order_pick_ready;
+
+  always_comb begin
+    for (int s = 0; s < RD_SLOTS; s++) begin
+      slot_view[s].slot = RD_SLOT_W'(s);
+      slot_view[s].id   = id_q[s];
+      slot_view[s].len  = len_q[s];
+      if (stale_q[s] || fault_q[s]) begin
+        slot_view[s].mode = PICK_ZERO;
+      end else if (rsp_valid_q[s]) begin
+        slot_view[s].mode = PICK_REG;
+      end else begin
+        slot_view[s].mode = PICK_MEM;
+      end
+      slot_view[s].seg_valid = seg_valid_q[s];
+      slot_view[s].seg_arrived = seg_arrived_q[s];
+      slot_view[s].seg = seg_q[s];
+      slot_view[s].data = rsp_data_q[s];
+      slot_view[s].lane = rsp_lane_q[s];
+      slot_view[s].resp = rsp_resp_q[s];
+    end
+  end
+
+  // and-or select on the registered one-hot
+  always_comb begin
+    pick_bits = '0;
+    for (int s = 0; s < RD_SLOTS; s++) begin
+      pick_bits |= {PICK_W{pick_onehot_q[s]}} & slot_view[s];
+    end
+    order_return_pick = pick_bits;
+    order_return_pick.slot = pick_slot_q;
+    if (arrive_order_valid_a2 && (arrive_order_slot_a2 == pick_slot_q)) begin
       order_return_pick.seg_arrived[arrive_order_seg_a2] = 1'b1;
     end
-    order_return_pick.seg  = seg_q[pick_slot];
-    order_return_pick.data = rsp_data_q[pick_slot];
-    order_return_pick.lane = rsp_lane_q[pick_slot];
-    order_return_pick.resp = rsp_resp_q[pick_slot];
   end
 
   // slots leave in ring order
@@ -201,7 +285,7 @@ module gdv_rd_order
 
     assign alloc_hit = ingress_order_alloc_valid && (alloc_ptr_q == RD_SLOT_W'(s));
     assign release_hit = release_slot && (free_ptr_q == RD_SLOT_W'(s));
-    assign pick_hit = pick_fire && pick_onehot[s];
+    assign pick_hit = pick_fire && pick_onehot_q[s];
     assign trk_hit = trk_record && (tracker_order_alloc.slot == RD_SLOT_W'(s));
     assign regs_hit = regs_record && (regs_order_rsp.slot == RD_SLOT_W'(s));
     assign flush_hit = flush_record && (flush_order_rsp.slot == RD_SLOT_W'(s));
@@ -263,7 +347,7 @@ module gdv_rd_order
         if (pick_hit || (ingress_order_alloc_valid && id_match[s])) begin
           tail_q[s] <= 1'b0;
         end
-        if (pick_fire && (wait_on_q[s] == pick_slot)) begin
+        if (pick_fire && (wait_on_q[s] == pick_slot_q)) begin
           blocked_q[s] <= 1'b0;
         end
       end

@@ -54,7 +54,9 @@ module gdv_resp_route
   logic rready_q;
   logic r_fire;
   logic [RD_TRK_W-1:0] r_tracker;
+  logic [ROW_IN_TRK_W-1:0] r_row;
   logic [NUM_RD_TRACKERS-1:0][ROW_IN_TRK_W-1:0] row_count_q;
+  logic [ROW_IN_TRK_W-1:0] arrive_row_next_a1;
   logic arrive_valid_a1;
   logic [RBUF_ROW_W-1:0] arrive_row_a1;
   logic [MEM_DATA_W-1:0] arrive_data_a1;
@@ -134,11 +136,17 @@ module gdv_resp_route
   assign r_fire = mem_rvalid && rready_q;
   assign r_tracker = mem_rid[RD_TRK_W-1:0];
 
+  // the count moves one stage late, to keep the tracker decode off the input ports, so a beat
+  // right behind one of the same tracker takes its row from a1
+  assign arrive_row_next_a1 = arrive_last_a1 ? '0 : arrive_row_a1[ROW_IN_TRK_W-1:0] + 1'b1;
+  assign r_row = (arrive_valid_a1 && (arrive_tracker_a1 == r_tracker)) ? arrive_row_next_a1 :
+                 row_count_q[r_tracker];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_count_q <= '0;
-    end else if (r_fire) begin
-      row_count_q[r_tracker] <= mem_rlast ? '0 : row_count_q[r_tracker] + 1'b1;
+    end else if (arrive_valid_a1) begin
+      row_count_q[arrive_tracker_a1] <= arrive_row_next_a1;
     end
   end
 
@@ -152,7 +160,7 @@ module gdv_resp_route
 
   always_ff @(posedge clk) begin
     if (r_fire) begin
-      arrive_row_a1     <= {r_tracker, row_count_q[r_tracker]};
+      arrive_row_a1     <= {r_tracker, r_row};
       arrive_data_a1    <= mem_rdata;
       arrive_resp_a1    <= mem_rresp;
       arrive_last_a1    <= mem_rlast;

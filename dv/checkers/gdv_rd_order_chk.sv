@@ -31,7 +31,12 @@ module gdv_rd_order_chk
     input logic                                             regs_record,
     input logic                                             flush_record,
     input logic                                             pick_fire,
-    input logic          [ RD_SLOTS-1:0]                    pick_onehot
+    input logic          [ RD_SLOTS-1:0]                    pick_onehot_q,
+    input logic                                             order_return_pick_valid,
+    input logic                                             return_order_pick_ready,
+    input logic          [RD_SLOT_W-1:0]                    pick_slot_q,
+    input logic          [RD_SLOT_W-1:0]                    free_ptr_q,
+    input logic          [ RD_SLOTS-1:0]                    upper_q
 );
 
   // ring discipline
@@ -43,8 +48,14 @@ module gdv_rd_order_chk
   assert property (@(posedge clk) disable iff (!rst_n) (picked_q & ~allocated_q) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (done_q & ~picked_q) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> $onehot(
-      pick_onehot
-  ) && ((pick_onehot & (~allocated_q | picked_q)) == '0));
+      pick_onehot_q
+  ) && ((pick_onehot_q & (~allocated_q | picked_q)) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) order_return_pick_valid |-> $onehot(
+      pick_onehot_q
+  ) && pick_onehot_q[pick_slot_q]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    order_return_pick_valid && !return_order_pick_ready |=> order_return_pick_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) upper_q == ({RD_SLOTS{1'b1}} << free_ptr_q));
   assert property (@(posedge clk) disable iff (!rst_n)
     return_order_done_valid |-> picked_q[return_order_done_slot] &&
       !done_q[return_order_done_slot]);

@@ -25,7 +25,12 @@ module gdv_resp_route_chk
     input logic [NUM_HOSTS-1:0][HOST_DATA_W-1:0] hin_rdata,
     input logic [NUM_HOSTS-1:0][AXI_RESP_W-1:0] hin_rresp,
     input logic [NUM_HOSTS-1:0] hin_rlast,
-    input logic [NUM_RD_TRACKERS-1:0][RBUF_ROW_W-RD_TRK_W-1:0] row_count_q
+    input logic arrive_valid_a1,
+    input logic arrive_last_a1,
+    // only the row within the tracker is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [RBUF_ROW_W-1:0] arrive_row_a1
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic [NUM_RD_TRACKERS-1:0]             owned_q;
@@ -71,7 +76,7 @@ module gdv_resp_route_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     mem_rvalid && mem_rready |-> owned_q[rid_tracker] && !landed_q[rid_tracker]);
   assert property (@(posedge clk) disable iff (!rst_n)
-    mem_rvalid && mem_rready && !mem_rlast |-> row_count_q[rid_tracker] != '1);
+    arrive_valid_a1 && !arrive_last_a1 |-> arrive_row_a1[RBUF_ROW_W-RD_TRK_W-1:0] != '1);
   assert property (@(posedge clk) disable iff (!rst_n)
     tracker_route_rd_alloc_valid |-> !owned_q[tracker_route_rd_alloc.tracker]);
 
