@@ -12,7 +12,7 @@ JOBS ?= $(shell nproc)
 UNIT_TESTS := wr_tracker flush mem_sched ram_map
 UNIT_SEEDS := 1 2 3
 
-.PHONY: all lint elab test unit-test model-test top-test model synth clean
+.PHONY: all lint elab test unit-test model-test top-test model synth coverage clean
 
 all: lint elab test
 
@@ -61,6 +61,7 @@ TOP_VERILATE = $(SIM_VERILATE)
 -include dv/dv.mk
 -include dv/mutants/mutants.mk
 -include dv/formal/formal.mk
+-include dv/coverage.mk
 
 model:
 	$(MAKE) -C dv/murphi
