@@ -19,48 +19,94 @@ module gdv_drr #(
   localparam int unsigned DEFICIT_SLACK = (1 << COST_W) - 1;
 
   logic [N-1:0][DEFICIT_W-1:0] deficit_q;
-  logic [N-1:0][DEFICIT_W-1:0] deficit_limit;
+  logic [N-1:0][DEFICIT_W-1:0] deficit_limit_q;
+  logic [N-1:0][ WEIGHT_W-1:0] quantum_q;
+  logic [N-1:0][ WEIGHT_W-1:0] quantum;
   logic [N-1:0][DEFICIT_W-1:0] deficit_sum;
   logic [N-1:0][DEFICIT_W-1:0] deficit_fill;
   logic [N-1:0][DEFICIT_W-1:0] deficit_now;
-  logic [N-1:0][ WEIGHT_W-1:0] quantum;
+  logic [N-1:0][DEFICIT_W-1:0] deficit_paid;
+  logic [N-1:0]                pay_now;
+  logic [N-1:0]                pay_fill;
+  logic [N-1:0]                refill_host;
   logic [N-1:0]                send_now;
-  logic [N-1:0]                send;
-  logic [N-1:0]                grant_rr;
+  logic [N-1:0]                send_fill;
+  logic [N-1:0]                grant_now;
+  logic [N-1:0]                grant_fill;
+  logic [N-1:0]                grant_any;
+  logic [N-1:0]                mask_q;
+  logic                        refill_round;
   logic                        refill;
 
-  // quantum and refill limit
+  // The quantum and limit are registered, so a weight write takes effect one cycle late. The
+  // weights change only on register writes and would otherwise start every arbitration path.
   always_comb begin
     for (int h = 0; h < N; h++) begin
-      quantum[h]       = (weight[h] == '0) ? WEIGHT_W'(1) : weight[h];
-      deficit_limit[h] = DEFICIT_W'({quantum[h], 1'b0}) + DEFICIT_W'(DEFICIT_SLACK);
-      deficit_sum[h]   = deficit_q[h] + DEFICIT_W'(quantum[h]);
-      deficit_fill[h]  = (deficit_sum[h] > deficit_limit[h]) ? deficit_limit[h] : deficit_sum[h];
-      send_now[h]      = ready[h] && (deficit_q[h] >= DEFICIT_W'(cost[h]));
+      quantum[h] = (weight[h] == '0) ? WEIGHT_W'(1) : weight[h];
     end
   end
 
-  // a new round starts when no ready host can pay for its head
-  assign refill = advance && (ready != '0) && (send_now == '0);
-
-  always_comb begin
-    for (int h = 0; h < N; h++) begin
-      deficit_now[h] = (refill && backlog[h]) ? deficit_fill[h] : deficit_q[h];
-      send[h]        = ready[h] && (deficit_now[h] >= DEFICIT_W'(cost[h]));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quantum_q       <= {N{WEIGHT_W'(1)}};
+      deficit_limit_q <= {N{DEFICIT_W'(2 + DEFICIT_SLACK)}};
+    end else begin
+      for (int h = 0; h < N; h++) begin
+        quantum_q[h]       <= quantum[h];
+        deficit_limit_q[h] <= DEFICIT_W'({quantum[h], 1'b0}) + DEFICIT_W'(DEFICIT_SLACK);
+      end
     end
   end
 
-  gdv_rr_arb #(
-      .N(N)
-  ) u_rr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (send),
-      .advance(advance),
-      .grant  (grant_rr)
-  );
+  // payment checks, with and without a refill
+  always_comb begin
+    for (int h = 0; h < N; h++) begin
+      deficit_sum[h] = deficit_q[h] + DEFICIT_W'(quantum_q[h]);
+      deficit_fill[h] = (deficit_sum[h] > deficit_limit_q[h]) ? deficit_limit_q[h] : deficit_sum[h];
+      pay_now[h] = deficit_q[h] >= DEFICIT_W'(cost[h]);
+      pay_fill[h]     = (deficit_sum[h] >= DEFICIT_W'(cost[h]))
+                     && (deficit_limit_q[h] >= DEFICIT_W'(cost[h]));
+      send_now[h] = ready[h] && pay_now[h];
+    end
+  end
 
-  assign grant = advance ? grant_rr : '0;
+  // A new round starts when no ready host can pay for its head. Both rounds are arbitrated side
+  // by side from the same pointer, so the refill decision only selects the winner.
+  assign refill_round = (ready != '0) && (send_now == '0);
+  assign refill = advance && refill_round;
+
+  always_comb begin
+    for (int h = 0; h < N; h++) begin
+      refill_host[h]  = refill_round && backlog[h];
+      deficit_now[h]  = refill_host[h] ? deficit_fill[h] : deficit_q[h];
+      deficit_paid[h] = deficit_now[h] - DEFICIT_W'(cost[h]);
+      send_fill[h]    = ready[h] && backlog[h] && pay_fill[h];
+    end
+  end
+
+  // round robin, first requester above the last winner
+  function automatic logic [N-1:0] pick_first(input logic [N-1:0] request,
+                                              input logic [N-1:0] mask);
+    logic [N-1:0] request_masked;
+    request_masked = request & mask;
+    if (request_masked != '0) begin
+      return request_masked & ~(request_masked - 1'b1);
+    end
+    return request & ~(request - 1'b1);
+  endfunction
+
+  assign grant_now  = pick_first(send_now, mask_q);
+  assign grant_fill = pick_first(send_fill, mask_q);
+  assign grant_any  = refill_round ? grant_fill : grant_now;
+  assign grant      = advance ? grant_any : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_q <= '1;
+    end else if (grant != '0) begin
+      mask_q <= ~((grant << 1) - 1'b1);
+    end
+  end
 
   // deficits, cleared while the host is idle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -70,8 +116,10 @@ module gdv_drr #(
       for (int h = 0; h < N; h++) begin
         if (!backlog[h]) begin
           deficit_q[h] <= '0;
-        end else if (refill || grant[h]) begin
-          deficit_q[h] <= deficit_now[h] - (grant[h] ? DEFICIT_W'(cost[h]) : '0);
+        end else if (grant[h]) begin
+          deficit_q[h] <= deficit_paid[h];
+        end else if (refill) begin
+          deficit_q[h] <= deficit_fill[h];
         end
       end
     end

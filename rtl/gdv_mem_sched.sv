@@ -72,6 +72,8 @@ module gdv_mem_sched
   logic    [NUM_HOSTS-1:0]                   aw_drop_ready;
   logic    [NUM_HOSTS-1:0]                   aw_grant;
   logic    [NUM_HOSTS-1:0]                   aw_drop_grant;
+  logic    [NUM_HOSTS-1:0]                   aw_burst_pop;
+  logic    [NUM_HOSTS-1:0][   SEG_ROW_W-1:0] aw_head_rows;
   logic                                      aw_advance;
   logic                                      aw_issue;
   aw_seg_t                                   aw_issue_seg;
@@ -116,14 +118,13 @@ module gdv_mem_sched
     assign aw_push[h] = tracker_sched_aw_valid && (tracker_sched_aw.host == HOST_W'(h));
     assign ar_push[h] = tracker_sched_ar_valid && (tracker_sched_ar.host == HOST_W'(h));
 
-    gdv_fifo #(
+    gdv_sched_queue #(
         .WIDTH     ($bits(aw_seg_t)),
         .DEPTH     (AW_DEPTH),
         .AFULL_FREE(QUEUE_AFULL_FREE)
     ) u_aw_queue (
         .clk      (clk),
         .rst_n    (rst_n),
-        .flush    (1'b0),
         .push     (aw_push[h]),
         .push_data(tracker_sched_aw),
         .pop      (aw_pop[h]),
@@ -134,14 +135,13 @@ module gdv_mem_sched
         .count    (aw_count)
     );
 
-    gdv_fifo #(
+    gdv_sched_queue #(
         .WIDTH     ($bits(ar_seg_t)),
         .DEPTH     (AR_DEPTH),
         .AFULL_FREE(QUEUE_AFULL_FREE)
     ) u_ar_queue (
         .clk      (clk),
         .rst_n    (rst_n),
-        .flush    (1'b0),
         .push     (ar_push[h]),
         .push_data(tracker_sched_ar),
         .pop      (ar_grant[h]),
@@ -158,6 +158,8 @@ module gdv_mem_sched
     assign aw_drop_ready[h] = !aw_empty[h] && wbuf_burst_ready[h] && wbuf_burst_drop[h];
     assign aw_issue_ready[h] = !aw_empty[h] && wbuf_burst_ready[h] && !wbuf_burst_drop[h]
                             && (drop_pending_q[h] == '0);
+    assign aw_burst_pop[h] = aw_pop[h] && aw_head[h].burst_last;
+    assign aw_head_rows[h] = aw_head[h].rows;
   end
 
   // aw arbitration
@@ -256,28 +258,24 @@ module gdv_mem_sched
 
   // w buffer
   gdv_wbuf u_wbuf (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .ingress_sched_row_valid    (ingress_sched_row_valid),
-      .ingress_sched_row          (ingress_sched_row),
-      .sched_ingress_row_ready    (sched_ingress_row_ready),
-      .regs_sched_weight          (regs_sched_weight),
-      .wbuf_sched_burst_ready     (wbuf_burst_ready),
-      .wbuf_sched_burst_drop      (wbuf_burst_drop),
-      .wbuf_sched_wq_full         (wbuf_wq_full),
-      .sched_wbuf_issue_valid     (aw_issue),
-      .sched_wbuf_issue_host      (aw_issue_seg.host),
-      .sched_wbuf_issue_rows      (aw_issue_seg.rows),
-      .sched_wbuf_issue_burst_last(aw_issue_seg.burst_last),
-      .sched_wbuf_drop_valid      (aw_drop),
-      .sched_wbuf_drop_host       (aw_drop_seg.host),
-      .sched_wbuf_drop_rows       (aw_drop_seg.rows),
-      .sched_wbuf_drop_burst_last (aw_drop_seg.burst_last),
-      .mem_wvalid                 (mem_wvalid),
-      .mem_wready                 (mem_wready),
-      .mem_wdata                  (mem_wdata),
-      .mem_wstrb                  (mem_wstrb),
-      .mem_wlast                  (mem_wlast)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ingress_sched_row_valid(ingress_sched_row_valid),
+      .ingress_sched_row      (ingress_sched_row),
+      .sched_ingress_row_ready(sched_ingress_row_ready),
+      .regs_sched_weight      (regs_sched_weight),
+      .wbuf_sched_burst_ready (wbuf_burst_ready),
+      .wbuf_sched_burst_drop  (wbuf_burst_drop),
+      .wbuf_sched_wq_full     (wbuf_wq_full),
+      .sched_wbuf_issue_grant (aw_grant),
+      .sched_wbuf_drop_grant  (aw_drop_grant),
+      .sched_wbuf_head_rows   (aw_head_rows),
+      .sched_wbuf_burst_pop   (aw_burst_pop),
+      .mem_wvalid             (mem_wvalid),
+      .mem_wready             (mem_wready),
+      .mem_wdata              (mem_wdata),
+      .mem_wstrb              (mem_wstrb),
+      .mem_wlast              (mem_wlast)
   );
 
   // ar arbitration and register

@@ -1,4 +1,5 @@
 gdv_wbuf_arb.sv
 gdv_drr.sv
+gdv_sched_queue.sv
 gdv_wbuf.sv
 gdv_mem_sched.sv

@@ -13,6 +13,7 @@ module gdv_wbuf_chk
     input logic [NUM_HOSTS-1:0][RING_COUNT_W-1:0] ring_dropped_q,
     input logic [NUM_HOSTS-1:0]                   issue_hit,
     input logic [NUM_HOSTS-1:0]                   drop_hit,
+    input logic [NUM_HOSTS-1:0]                   sched_wbuf_burst_pop,
     input logic [NUM_HOSTS-1:0]                   read_hit,
     input logic [NUM_HOSTS-1:0]                   burst_push,
     input logic [NUM_HOSTS-1:0]                   burst_pop,
@@ -22,6 +23,7 @@ module gdv_wbuf_chk
     input logic                                   wq_push,
     input logic                                   wq_pop,
     input logic                                   wq_empty,
+    input logic                                   wq_full,
     input logic                                   wbuf_sched_wq_full,
     input logic                                   w_out_valid_q,
     input logic                                   w_skid_valid_q,
@@ -35,8 +37,11 @@ module gdv_wbuf_chk
     (row_request & ~ingress_sched_row_valid) == '0);
 
   // w queue and output stage
-  assert property (@(posedge clk) disable iff (!rst_n) !(wq_push && wbuf_sched_wq_full));
+  assert property (@(posedge clk) disable iff (!rst_n) !((issue_hit != '0) && wbuf_sched_wq_full));
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(wq_push && wq_full && !wq_pop));
   assert property (@(posedge clk) disable iff (!rst_n) !(wq_pop && wq_empty));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issue_hit) && $onehot0(drop_hit));
   assert property (@(posedge clk) disable iff (!rst_n) !(w_skid_valid_q && read_pending_q));
   assert property (@(posedge clk) disable iff (!rst_n) w_skid_valid_q |-> w_out_valid_q);
 
@@ -49,6 +54,7 @@ module gdv_wbuf_chk
       ring_unread_q[h] + ring_dropped_q[h] <= ring_used_q[h]);
 
     assert property (@(posedge clk) disable iff (!rst_n) read_hit[h] |-> ring_unread_q[h] != '0);
+    assert property (@(posedge clk) disable iff (!rst_n) issue_hit[h] |-> ring_used_q[h] != '0);
 
     assert property (@(posedge clk) disable iff (!rst_n) !(burst_push[h] && burst_full[h]));
     assert property (@(posedge clk) disable iff (!rst_n) !(burst_pop[h] && burst_empty[h]));
@@ -59,6 +65,9 @@ module gdv_wbuf_chk
 
     assert property (@(posedge clk) disable iff (!rst_n)
       drop_hit[h] |-> !burst_empty[h] && burst_drop_flag[h]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sched_wbuf_burst_pop[h] |-> issue_hit[h] || drop_hit[h]);
   end
 
 endmodule
