@@ -72,6 +72,9 @@ Scoreboard checks
      - A write on a host's outbound master must be one of its own records (address, AWID 0x100, host field), its
        own messages (address and data of its own vector, AWID 0x101) or a firmware write sent to it. Fault records
        are read back only by the host that caused them.
+   * - Late miss after WIN_CLR_EN
+     - A request accepted before WIN_CLR_EN of its window that never reached memory may end as a miss. It must then
+       get SLVERR (zero data for a read), and it leaves every expectation and counts in no epoch.
    * - Reads return the stream's data
      - A read returns, for every byte, the value of the last write of the same host accepted before it, or the
        fabric's initial value. Tests never write bytes that a read in flight covers.
@@ -137,9 +140,13 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
        onto host 0's memory and must see all of it. The doorbell message reaches host 1, and DB_CLR clears the bit.
        Scratchpads written by a host are read over APB, and the reverse.
    * - window_reprogram
-     - Writes and a read through window 3 of host 2, all past lookup. A WIN_XLAT write to the enabled window gets
-       PSLVERR. After WIN_CLR_EN, WIN_BUSY stays set until every request of the window is answered, and an access
-       in between is refused. The window is then moved to other memory, enabled, and written and read again.
+     - Aligned and split writes, reads held behind them and plain reads through window 3 of host 2, enough to fill
+       the stream so that the last requests still wait in the lookup. A WIN_XLAT write to the enabled window gets
+       PSLVERR. Firmware then writes WIN_CLR_EN and polls WIN_BUSY, which must be seen set and must clear. A request
+       whose lookup ended after WIN_CLR_EN may be refused as a miss (SLVERR and a fault record), and every other one
+       must have finished when WIN_BUSY reads clear: its writes have their memory B, and its reads return within 64
+       cycles. An access while the window is disabled is refused. WIN_BASE, WIN_SIZE, WIN_XLAT and WIN_ATTR are then
+       written and WIN_SET_EN, and a split write and a read through the window use the new translation.
    * - group_error
      - Writes to pages 0 and 2 of group 0 fail on memory B. Flush 1 reports error and sets GRP_ERR. A clear with no
        flush pending takes effect at once, so flush 2 succeeds. A clear recorded while flush 3 waits for its failing
@@ -151,11 +158,11 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
        set. Unmasking the vector sends the message and clears the bit.
    * - link_down
      - Host 1 streams writes and reads behind a flush while the other hosts run random traffic. The link of host 1
-       falls in the middle of a W burst for 40 to 79 cycles. Writes complete before the fall reach memory with OKAY,
+       falls in the middle of a persistent W burst whose AW was accepted, for 40 to 79 cycles. Writes complete before the fall reach memory with OKAY,
        the cut burst and everything accepted during the link-down get SLVERR and never reach memory, and reads in
        flight may end in SLVERR. After the rise the host register file is back to reset values and the windows are
-       kept. The first flush of the new driver reports error even after a GRP_ERR clear when it covers a dropped
-       persistent write, and the next one succeeds. The other hosts are unaffected.
+       kept. The cut burst gets SLVERR, and the first flush of the new driver, which covers it, reports error even after
+       a GRP_ERR clear. The next one succeeds. The other hosts are unaffected.
    * - outbound
      - Outbound window 1 of host 2 maps 64 KiB of firmware space. A 256-byte firmware write lands on host 2's master
        translated and with the firmware ID, and reads back unchanged. A write outside every window gets SLVERR and
@@ -165,6 +172,55 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
        reset. In the first cycle after the release, host 0 presents a write (refused, as the windows are disabled
        again), the other hosts a register read and firmware an APB read. All are answered, and traffic with flushes
        runs to completion after the windows are set up again.
+   * - same_line
+     - Host 0 alone with memory B after 2 to 24 cycles, so that retires fall in the cycles of new requests. 400 rounds
+       on four lines: a write and a read of the line back to back, two overlapping writes and a read, and eight
+       writes and a read. Every read returns the newest data and none hangs.
+   * - flush_write_order
+     - FLUSH_REQ, a write and FLUSH_REQ back to back, eight times, with memory B after 300 to 400 cycles. The second
+       flush succeeds and its record follows the write's memory B. Then a write and a DB_SET to host 1 back to back,
+       four times. Host 1 polls DB, sees the bit only after the write's memory B, and reads the new data through a
+       window onto host 0's memory. Snapshots are taken at random cycles.
+   * - error_after_clear
+     - Flushes 1 to 3 succeed and flush 4 covers a failed write. Flush 5 waits for a held write, a GRP_ERR clear is
+       recorded with sequence 6, write X fails in epoch 6, and FLUSH_REQ 6 and FLUSH_SYNC 7 follow. Flushes 5 and 6 and
+       the FLUSH_SYNC report error, and GRP_ERR still reads 1. A clear with nothing pending then lets flush 8 succeed.
+   * - nonpersistent_flush
+     - Window 4 of host 0 is in group 0 without the persistent bit. Six rounds of a persistent write, a non-persistent
+       write with its memory B held and a flush. Each flush succeeds while the non-persistent B is still held. A
+       memory error on a non-persistent write then sets MEM_ERR and MEM_ERR_CNT but not GRP_ERR, and the next flush
+       succeeds. Snapshots are taken at random cycles.
+   * - link_cut_split
+     - A 256-byte write of host 1 at offset 0xC0 with slow W beats. The link falls after its fourth beat for 20
+       cycles. The write gets SLVERR and no byte of it reaches memory. WIN_BUSY of the window clears after
+       WIN_CLR_EN, so the drop has left the count. The first flush after the link comes back reports error, and the
+       next one succeeds.
+   * - msix_mask_late
+     - A firmware burst holds host 2's outbound master. A flush of group 0 completes behind it, then vector 0 is
+       masked and read back. Once the master is free the record goes out without a message and MSIX_PBA bit 0 is
+       set. Unmasking sends the message and clears the bit.
+   * - held_read_trackers
+     - Hosts 1 to 3 stream 256-byte reads. Host 0 writes line X with its memory B held for 3,000 cycles, reads X and
+       then issues 96 more 256-byte reads with the same ID. The read of X waits for the B, and every read then
+       completes.
+   * - link_short_drop
+     - Write A of host 1 is in memory with its B held. Writes D1 to D3 are accepted with slow W beats, and the link
+       falls for 3 cycles. A new write E to group 1 follows, with its B due right after A's. D1 to D3 get SLVERR, the
+       flush of group 0 reports error, the flush of group 1 succeeds after E's B, and E is in memory.
+   * - record_move
+     - Host 0 writes group 1 with its B held, then DB_SET to host 1, a new GRP_RECORD_LO for group 0 and FLUSH_REQ of
+       group 0. The record arrives at the new address while the B is still held and DB of host 1 still reads 0. After
+       the release DB reads 0x80.
+   * - link_stale_ops
+     - Host 2 has four flushes pending on a held write, a fifth FLUSH_REQ waiting, and register writes behind it
+       (GRP_RECORD_LO, SPAD, DB_SET to host 3, DB_MASK_CLR). The link falls for 10 cycles, the new driver programs
+       the group, and the write's B is released. GRP_SEQ reaches 5 and 5 with no record or message, none of the old
+       register writes has an effect, and the next flush gets sequence 6 with its record at the new address.
+   * - reset_values
+     - Every host register of all hosts and every management register are read after reset and compared with the
+       values of the software header ``gdv_ntb_regs.h`` (write-only registers read 0, FLUSH_SYNC is not read). Host 1
+       then writes group, MSI-X and doorbell registers and a scratchpad, and after a link-down its register file
+       reads its reset values again while the scratchpad keeps its value.
 
 .. list-table:: Random tests
    :header-rows: 1
@@ -257,3 +313,19 @@ Cover points
      - doorbell
    * - Window disabled with requests in flight, WIN_BUSY drain
      - window_reprogram
+   * - Request still in the lookup at WIN_CLR_EN, refused as a miss
+     - window_reprogram
+   * - Non-persistent write in a group, with its B held across a flush
+     - nonpersistent_flush
+   * - Vector masked between batch close and message grant
+     - msix_mask_late
+   * - Link-down after beat 4 of a split write
+     - link_cut_split
+   * - Dropped writes waiting to retire behind an older write, new write after the rise
+     - link_short_drop
+   * - Fifth flush and register writes held across a link-down
+     - link_stale_ops
+   * - Record address changed behind a waiting DB_SET
+     - record_move
+   * - Read held while later reads with its ID fill the read slots
+     - held_read_trackers

@@ -96,6 +96,11 @@ struct AxiOp {
   // scoreboard bookkeeping
   int64_t record = -1;
   bool link_cut = false;
+  bool cut_short = false;
+  int window = -1;
+  // accepted before WIN_CLR_EN of its window, so its lookup may still end in a miss
+  bool may_miss = false;
+  bool late_miss = false;
 };
 using OpPtr = std::shared_ptr<AxiOp>;
 
@@ -115,6 +120,8 @@ class AxiMaster {
   size_t outstanding() const;
   std::string describe() const;
   bool mid_burst() const { return !w_beats_.empty() && w_beats_.front().index > 0; }
+  // write whose W burst has started and not ended, or null
+  OpPtr burst_in_progress() const { return mid_burst() ? w_beats_.front().op : nullptr; }
   template <typename Visit>
   void for_each_in_flight(Visit visit) const {
     for (const auto* queues : {&wait_b_, &wait_r_}) {

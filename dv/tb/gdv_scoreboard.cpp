@@ -95,6 +95,11 @@ void Scoreboard::apb_done(const ApbOp& op) {
     for (int index = 0; index < kWindows; ++index) {
       if ((op.wdata >> index) & 1) windows_[host][index].enabled = offset == reg::kApbWinSetEn;
     }
+    if (offset == reg::kApbWinClrEn) {
+      for (const OpPtr& pending : hosts_[host].in_flight) {
+        if (pending->window >= 0 && ((op.wdata >> pending->window) & 1)) pending->may_miss = true;
+      }
+    }
     return;
   }
   if (offset >= kWindows * reg::kApbWinStride) return;
@@ -144,16 +149,7 @@ void Scoreboard::host_accept(int host, const OpPtr& op) {
   // faults
   if (hit.fault != Fault::none) {
     op->record = -2;
-    FaultRecord record;
-    record.addr = op->addr;
-    record.id = op->id;
-    record.len = op->len;
-    record.bar = op->user;
-    record.write = op->write;
-    record.cause = hit.fault;
-    record.size = op->size;
-    record.burst = op->burst;
-    if (faults_[host].size() < 16) faults_[host].push_back(record);
+    push_fault(host, *op, hit.fault);
     return;
   }
 
@@ -167,6 +163,9 @@ void Scoreboard::host_accept(int host, const OpPtr& op) {
     }
     return;
   }
+
+  op->window = hit.window;
+  state.in_flight.push_back(op);
 
   // memory write: split at 256-byte blocks of the memory address
   if (op->write) {
@@ -215,7 +214,7 @@ void Scoreboard::host_accept(int host, const OpPtr& op) {
   for (int beat = 0; beat <= op->len; ++beat) {
     const uint64_t beat_addr = first_beat + 32ull * beat;
     if (state.reads.empty() || (state.reads.back().first >> 8) != (beat_addr >> 8) || beat == 0) {
-      state.reads.push_back({beat_addr & ~uint64_t{63}, beat_addr | 63});
+      state.reads.push_back({beat_addr & ~uint64_t{63}, beat_addr | 63, op.get()});
     } else {
       state.reads.back().last = beat_addr | 63;
     }
@@ -232,6 +231,57 @@ void Scoreboard::host_accept(int host, const OpPtr& op) {
     }
   }
   if (check_data) state.pending_reads[op.get()] = std::move(expected);
+}
+
+void Scoreboard::push_fault(int host, const AxiOp& op, Fault cause) {
+  FaultRecord record;
+  record.addr = op.addr;
+  record.id = op.id;
+  record.len = op.len;
+  record.bar = op.user;
+  record.write = op.write;
+  record.cause = cause;
+  record.size = op.size;
+  record.burst = op.burst;
+  if (faults_[host].size() < 16) faults_[host].push_back(record);
+}
+
+// a request whose lookup ended after WIN_CLR_EN: refused as a miss, so it leaves every expectation
+void Scoreboard::late_miss(int host, const OpPtr& op) {
+  HostState& state = hosts_[host];
+  if (op->late_miss) return;
+  op->late_miss = true;
+  push_fault(host, *op, Fault::miss);
+  if (!op->write) {
+    state.pending_reads.erase(op.get());
+    for (auto segment = state.reads.begin(); segment != state.reads.end();) {
+      if (segment->op == op.get()) {
+        segment = state.reads.erase(segment);
+      } else {
+        ++segment;
+      }
+    }
+    return;
+  }
+  HostWrite& write = state.writes[op->record];
+  write.missed = true;
+  write.segments_b = write.segments;
+  const int64_t key = writer_key(host, op->record);
+  for (auto byte = write.previous.rbegin(); byte != write.previous.rend(); ++byte) {
+    auto found = shadow_.find(byte->first);
+    if (found == shadow_.end() || found->second.second != key) continue;
+    if (byte->second.second < 0) {
+      shadow_.erase(found);
+    } else {
+      found->second = byte->second;
+    }
+  }
+  write.previous.clear();
+  std::deque<Segment> kept;
+  for (Segment& segment : state.expected) {
+    if (segment.write != op->record) kept.push_back(std::move(segment));
+  }
+  state.expected = std::move(kept);
 }
 
 void Scoreboard::register_write(int host, uint32_t offset, uint32_t value, uint64_t order) {
@@ -309,6 +359,7 @@ void Scoreboard::check_flush_success(int host, int group, const Flush& flush, co
   }
   for (int64_t position = static_cast<int64_t>(state.proven_writes); position < flush.last_write; ++position) {
     const HostWrite& write = hosts_[host].writes[state.writes[position]];
+    if (write.missed || (write.op->may_miss && write.segments_written == 0)) continue;
     if (write.segments_b != write.segments) {
       fail(host_name(host) + " group " + std::to_string(group) + ": " + how + " success for sequence " +
            std::to_string(flush.seq) + " at cycle " + std::to_string(cycle) + " while its persistent write #" +
@@ -327,6 +378,31 @@ void Scoreboard::check_flush_success(int host, int group, const Flush& flush, co
 
 void Scoreboard::host_done(int host, const OpPtr& op) {
   HostState& state = hosts_[host];
+  state.in_flight.erase(std::remove(state.in_flight.begin(), state.in_flight.end(), op), state.in_flight.end());
+
+  // lookup ended after WIN_CLR_EN
+  if (op->may_miss && !op->link_cut && op->record != -2) {
+    if (op->write && op->record >= 0 && op->bresp == Resp::slverr &&
+        state.writes[op->record].segments_written == 0) {
+      late_miss(host, op);
+    } else if (!op->write && !op->rresp.empty() &&
+               std::all_of(op->rresp.begin(), op->rresp.end(), [](Resp resp) { return resp == Resp::slverr; })) {
+      late_miss(host, op);
+    }
+  }
+  if (op->late_miss) {
+    if (op->write ? op->bresp != Resp::slverr
+                  : !std::all_of(op->rresp.begin(), op->rresp.end(), [](Resp resp) { return resp == Resp::slverr; }))
+      fail(host_name(host) + ": " + (op->write ? "write to " : "read of ") + hex(op->addr) +
+           " passed by a later write at memory did not get SLVERR");
+    for (uint8_t byte : op->rdata) {
+      if (byte) {
+        fail(host_name(host) + ": read of " + hex(op->addr) + " refused after WIN_CLR_EN returned nonzero data");
+        break;
+      }
+    }
+    return;
+  }
 
   // refused during link down
   if (op->record == -4) {
@@ -339,7 +415,7 @@ void Scoreboard::host_done(int host, const OpPtr& op) {
     return;
   }
   if (op->link_cut && op->write) {
-    const bool dropped = op->record >= 0 && state.writes[op->record].dropped;
+    const bool dropped = op->cut_short;
     if (dropped && op->bresp != Resp::slverr)
       fail(host_name(host) + ": write to " + hex(op->addr) + " cut by the link going down got OKAY");
     if (!dropped && op->bresp != Resp::okay && op->record != -2)
@@ -463,6 +539,27 @@ void Scoreboard::mem_write(const MemWrite& write) {
     if (!expected.empty() && expected.front().addr == write.addr) {
       host = candidate;
       if (expected.front().bytes == write.bytes) break;
+    }
+  }
+  if (host < 0 || hosts_[host].expected.front().bytes != write.bytes) {
+    // writes accepted before WIN_CLR_EN that never reached memory were refused in a late lookup
+    for (int candidate = 0; candidate < kHosts; ++candidate) {
+      auto& expected = hosts_[candidate].expected;
+      size_t position = 0;
+      while (position < expected.size()) {
+        const HostWrite& entry = hosts_[candidate].writes[expected[position].write];
+        if (!entry.op->may_miss || entry.segments_written != 0) break;
+        ++position;
+      }
+      if (position == 0 || position >= expected.size()) continue;
+      if (expected[position].addr != write.addr || expected[position].bytes != write.bytes) continue;
+      std::vector<int64_t> skipped;
+      for (size_t index = 0; index < position; ++index) {
+        if (skipped.empty() || skipped.back() != expected[index].write) skipped.push_back(expected[index].write);
+      }
+      for (int64_t index : skipped) late_miss(candidate, hosts_[candidate].writes[index].op);
+      host = candidate;
+      break;
     }
   }
   if (host < 0) {
@@ -621,6 +718,7 @@ void Scoreboard::host_memory_write(const LandedWrite& write) {
     state.last_record_seq = seq;
     state.last_record_aw_cycle = write.aw_cycle;
     state.last_record_status = status;
+    state.statuses[seq] = status;
     ++state.records;
     if (status == 1) {
       ++success_flushes_;
@@ -671,6 +769,7 @@ void Scoreboard::link_down(int host, const std::vector<OpPtr>& in_flight) {
   std::vector<int64_t> dropped;
   for (const OpPtr& op : in_flight) {
     op->link_cut = true;
+    if (op->write && op->beats_sent < op->len + 1) op->cut_short = true;
     if (op->write && op->record >= 0 && op->beats_sent < op->len + 1) dropped.push_back(op->record);
   }
   std::sort(dropped.rbegin(), dropped.rend());

@@ -133,6 +133,11 @@ class Scoreboard {
   uint64_t messages(int host, int vector) const { return messages_[host][vector]; }
   uint64_t last_record_aw_cycle(int host, int group) const { return groups_[host][group].last_record_aw_cycle; }
   uint32_t last_record_status(int host, int group) const { return groups_[host][group].last_record_status; }
+  // status of the record with this sequence, 0 while none arrived
+  uint32_t record_status(int host, int group, uint32_t seq) const {
+    auto found = groups_[host][group].statuses.find(seq);
+    return found == groups_[host][group].statuses.end() ? 0 : found->second;
+  }
   uint64_t success_flushes() const { return success_flushes_; }
   uint64_t error_flushes() const { return error_flushes_; }
   uint64_t snapshots_checked() const { return snapshots_; }
@@ -167,11 +172,13 @@ class Scoreboard {
     std::vector<SegmentDone> done;
     OpPtr op;
     bool dropped = false;
+    bool missed = false;
     std::vector<std::pair<uint64_t, std::pair<uint8_t, int64_t>>> previous;
   };
   struct ReadSegment {
     uint64_t first = 0;
     uint64_t last = 0;
+    const AxiOp* op = nullptr;
   };
   struct ExpectedRead {
     std::vector<uint8_t> value;
@@ -195,6 +202,7 @@ class Scoreboard {
     uint64_t records = 0;
     uint64_t last_record_aw_cycle = 0;
     uint32_t last_record_status = 0;
+    std::map<uint32_t, uint32_t> statuses;
     bool clear_seen = false;
     int64_t silent_seq = 0;
     uint64_t old_record_addr = ~uint64_t{0};
@@ -212,6 +220,7 @@ class Scoreboard {
     std::vector<ReadSegment> reads;
     std::vector<ReadSegment> optional_reads;
     std::map<const AxiOp*, ExpectedRead> pending_reads;
+    std::vector<OpPtr> in_flight;
     std::array<MsixEntry, kVectors> msix{};
     std::array<MsixEntry, kVectors> old_msix{};
   };
@@ -221,6 +230,8 @@ class Scoreboard {
   void check_flush_success(int host, int group, const Flush& flush, const char* how, uint64_t cycle);
   void check_register_read(int host, const OpPtr& op);
   void write_finished(int host, int64_t index);
+  void late_miss(int host, const OpPtr& op);
+  void push_fault(int host, const AxiOp& op, Fault cause);
 
   std::string error_;
   std::array<std::array<Window, kWindows>, kHosts> windows_{};

@@ -6,6 +6,7 @@
 #include <functional>
 
 #include "gdv_env.h"
+#include "../../include/gdv_ntb_regs.h"
 
 namespace gdv {
 
@@ -415,13 +416,20 @@ std::string test_window_reprogram(TestRun& run) {
   if (!env.error().empty()) return env.error();
   const uint16_t block = reg::kApbHostBase + host * reg::kApbHostStride;
   const uint16_t entry = block + window * reg::kApbWinStride;
+  const uint64_t base = window_base(host, window);
 
-  // traffic through the window, all of it past lookup
+  // aligned and split writes, reads held behind them and plain reads, all through the window
   std::vector<OpPtr> traffic;
-  for (int chunk = 0; chunk < 24; ++chunk) {
-    traffic.push_back(env.host_write(host, chunk % 4, window_base(host, window) + chunk * 256, random_bytes(env.random, 256)));
+  for (int chunk = 0; chunk < 16; ++chunk) {
+    const uint64_t offset = chunk * 0x200 + ((chunk & 1) ? 0xC0 : 0);
+    traffic.push_back(env.host_write(host, chunk % 4, base + offset, random_bytes(env.random, 256)));
+    if (chunk % 3 == 0) traffic.push_back(env.host_read(host, 4 + chunk % 2, base + offset, 128));
+    if (chunk % 4 == 1) traffic.push_back(env.host_read(host, 6, base + 0x8000 + chunk * 256, 256));
   }
-  traffic.push_back(env.host_read(host, 7, window_base(host, window) + 0x100, 128));
+  for (int chunk = 0; chunk < 12; ++chunk) {
+    traffic.push_back(env.host_write(host, chunk % 4, base + 0x4000 + chunk * 256, random_bytes(env.random, 256)));
+  }
+  traffic.push_back(env.host_read(host, 7, base + 0x100, 128));
   if (!env.run_until([&] { return traffic.back()->accepted; }, 2000)) return "traffic not accepted";
   env.run(4);
 
@@ -430,7 +438,7 @@ std::string test_window_reprogram(TestRun& run) {
   if (!env.run_until([&] { return refused->done; }, 100)) return "APB write not answered";
   if (!refused->slverr) return "WIN_XLAT_LO write to an enabled window did not get PSLVERR";
 
-  // disable, drain, reprogram, enable
+  // disable and drain. Requests still waiting in the lookup at WIN_CLR_EN may end as misses.
   env.apb_write(block + reg::kApbWinClrEn, 1u << window);
   bool seen_busy = false;
   uint32_t busy = 1u << window;
@@ -440,26 +448,61 @@ std::string test_window_reprogram(TestRun& run) {
     if (!env.error().empty()) return env.error();
   }
   if ((busy >> window) & 1) return "WIN_BUSY never drained";
-  if (!seen_busy) return "WIN_BUSY was clear with writes still waiting for B";
+  if (!seen_busy) return "WIN_BUSY was clear with requests of the window in flight";
+  const uint64_t drained = env.cycle();
+  std::vector<OpPtr> unretired;
   for (const OpPtr& op : traffic) {
-    if (!op->done) return "WIN_BUSY clear while a request of the window is unanswered";
+    if (op->write && env.scoreboard.host_write_b_cycle(host, op->record) == 0) unretired.push_back(op);
   }
 
-  OpPtr missed = env.host_write(host, 1, window_base(host, window) + 0x40, random_bytes(env.random, 32));
+  // refused while disabled
+  OpPtr missed = env.host_write(host, 1, base + 0x40, random_bytes(env.random, 32));
   if (!env.wait_op(missed)) return env.error();
+  for (const OpPtr& op : traffic) {
+    if (!env.wait_op(op)) return env.error();
+  }
 
+  // every request that hit the window had finished when WIN_BUSY read clear
+  for (const OpPtr& op : unretired) {
+    if (op->bresp != Resp::slverr)
+      return "WIN_BUSY read clear at cycle " + std::to_string(drained) + " before the memory B of a write it counts";
+  }
+  int late = 0;
+  for (const OpPtr& op : traffic) {
+    if (op->late_miss) ++late;
+    // the host port may still hold the last beats of a finished read
+    if (!op->write && !op->late_miss && op->done_cycle > drained + 64)
+      return "WIN_BUSY read clear at cycle " + std::to_string(drained) + " while a read of the window returned until " +
+             std::to_string(op->done_cycle);
+  }
+  run.figures.push_back("requests refused by a lookup that ended after WIN_CLR_EN: " + std::to_string(late) + " of " +
+                        std::to_string(traffic.size()));
+
+  // BASE, SIZE, XLAT and ATTR, then WIN_SET_EN
   WindowSetup moved;
-  moved.base = window_base(host, window);
+  moved.base = base;
   moved.size_log2 = 16;
   moved.xlat = window_xlat(host, 9);
   moved.group = 1;
   env.map_window(host, window, moved);
+  if (!env.error().empty()) return env.error();
+  const std::vector<uint8_t> payload = random_bytes(env.random, 256);
+  OpPtr split = env.host_write(host, 2, base + 0x8C0, payload);
   for (int chunk = 0; chunk < 8; ++chunk) {
-    env.host_write(host, chunk % 4, window_base(host, window) + 0x800 + chunk * 64, random_bytes(env.random, 64));
+    env.host_write(host, chunk % 4, base + 0x1000 + chunk * 64, random_bytes(env.random, 64));
   }
-  OpPtr check = env.host_read(host, 5, window_base(host, window) + 0x800, 256);
+  OpPtr check = env.host_read(host, 5, base + 0x8C0, 256);
   if (!env.wait_op(check)) return env.error();
-  return finish(env);
+  for (size_t byte = 0; byte < payload.size(); ++byte) {
+    if (check->rdata[byte] != payload[byte]) return "read through the moved window differs at byte " + std::to_string(byte);
+  }
+  std::string result = finish(env);
+  if (!result.empty()) return result;
+  for (size_t byte = 0; byte < payload.size(); ++byte) {
+    if (env.fabric->memory().read(window_xlat(host, 9) + 0x8C0 + byte) != payload[byte])
+      return "write after reprogramming missing at the new translation, byte " + std::to_string(byte);
+  }
+  return {};
 }
 
 std::string test_group_error(TestRun& run) {
@@ -583,9 +626,14 @@ std::string test_link_down(TestRun& run) {
     }
   };
 
-  // drop the link in the middle of a burst
+  // drop the link in the middle of a burst whose AW is already accepted
   env.run(300 + env.random.below(200));
-  if (!env.run_until([&] { return env.host[victim]->mid_burst(); }, 2000)) return "no burst in progress to cut";
+  OpPtr cut;
+  if (!env.run_until([&] {
+        cut = env.host[victim]->burst_in_progress();
+        return cut && cut->accepted && cut->user != 0;
+      }, 4000))
+    return "no accepted burst in progress to cut";
   env.set_link(victim, false);
   env.run(40 + env.random.below(40));
   if (!env.error().empty()) return env.error();
@@ -618,11 +666,13 @@ std::string test_link_down(TestRun& run) {
     return env.error().empty() ? "no record after the link came back" : env.error();
   run.figures.push_back("persistent writes dropped at the link-down: " +
                         std::to_string(env.scoreboard.dropped_writes(victim, 0)));
-  const uint32_t expected = env.scoreboard.dropped_writes(victim, 0) ? 2 : 1;
-  if (env.scoreboard.last_record_status(victim, 0) != expected && env.error().empty())
+  if (!env.error().empty()) return env.error();
+  if (cut->bresp != Resp::slverr) return "the write cut by the link-down did not get SLVERR";
+  if (env.scoreboard.dropped_writes(victim, 0) == 0) return "the cut write was not counted as dropped";
+  if (env.scoreboard.last_record_status(victim, 0) != 2)
     return "first flush after the link-down reports status " +
-           std::to_string(env.scoreboard.last_record_status(victim, 0)) + ", expected " + std::to_string(expected) +
-           " with " + std::to_string(env.scoreboard.dropped_writes(victim, 0)) + " dropped writes";
+           std::to_string(env.scoreboard.last_record_status(victim, 0)) + " although it covers " +
+           std::to_string(env.scoreboard.dropped_writes(victim, 0)) + " dropped writes";
 
   env.host_write(victim, 2, window_base(victim, 0) + 0x9000, random_bytes(env.random, 256));
   const uint64_t records = env.scoreboard.records(victim, 0);
@@ -868,6 +918,647 @@ std::string test_reset_midtraffic(TestRun& run) {
   return finish(env);
 }
 
+// design review cases
+
+bool wait_records(Env& env, int host, int group, uint64_t count, uint64_t timeout = 5000) {
+  return env.run_until([&] { return env.scoreboard.records(host, group) >= count; }, timeout);
+}
+
+std::string status_text(uint32_t seq, uint32_t seen, uint32_t expected) {
+  return "flush " + std::to_string(seq) + " reports status " + std::to_string(seen) + ", expected " +
+         std::to_string(expected);
+}
+
+std::string test_same_line(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  map_windows(env, 0, 1);
+  if (!env.error().empty()) return env.error();
+
+  // short memory latency, so that retires land in the cycles of new requests to the same lines
+  env.fabric->b_latency_min = 2;
+  env.fabric->b_latency_max = 24;
+  env.fabric->r_latency_min = 4;
+  env.fabric->r_latency_max = 30;
+
+  // four lines of one bucket region. A lost increment wraps a line count and hangs the next read.
+  for (int round = 0; round < 400; ++round) {
+    const uint64_t line = window_base(0, 0) + 64 * env.random.below(4);
+    OpPtr read;
+    switch (env.random.below(3)) {
+      case 0:
+        env.host_write(0, 1, line, random_bytes(env.random, 64));
+        read = env.host_read(0, 2, line, 64);
+        break;
+      case 1:
+        env.host_write(0, 1, line, random_bytes(env.random, 64));
+        env.host_write(0, 1, line + 16, random_bytes(env.random, 32));
+        read = env.host_read(0, 3, line, 64);
+        break;
+      default:
+        for (int write = 0; write < 8; ++write) env.host_write(0, write % 2, line, random_bytes(env.random, 64));
+        read = env.host_read(0, 4, line, 64);
+        break;
+    }
+    if (!env.wait_op(read, 4000)) return env.error();
+  }
+  return finish(env);
+}
+
+std::string test_flush_write_order(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.snapshot_rate = 0.01;
+  env.start();
+  map_windows(env, 0, 1);
+  env.setup_group(0, 0, 0);
+
+  // host 1 reads host 0's memory through its window 1
+  WindowSetup peer;
+  peer.base = window_base(1, 1);
+  peer.size_log2 = kWindowSizeLog2;
+  peer.xlat = window_xlat(0, 0);
+  peer.write = false;
+  peer.persistent = false;
+  env.map_window(1, 1, peer);
+  if (!env.error().empty()) return env.error();
+  env.fabric->b_latency_min = 300;
+  env.fabric->b_latency_max = 400;
+
+  // FLUSH, W, FLUSH back to back: the second flush must wait for W
+  uint32_t seq = 0;
+  for (int round = 0; round < 8; ++round) {
+    env.reg_write(0, reg::kFlushReq, 0x100 + round);
+    OpPtr write = env.host_write(0, 1, window_base(0, 0) + round * 256, random_bytes(env.random, 256));
+    env.reg_write(0, reg::kFlushReq, 0x200 + round);
+    seq += 2;
+    if (!env.run_until([&] { return env.scoreboard.record_status(0, 0, seq) != 0; }, 5000))
+      return env.error().empty() ? "no record for flush " + std::to_string(seq) : env.error();
+    const uint64_t b_cycle = env.scoreboard.host_write_b_cycle(0, write->record);
+    if (b_cycle == 0 || env.scoreboard.last_record_aw_cycle(0, 0) < b_cycle)
+      return "flush " + std::to_string(seq) + " completed before the memory B of the write accepted right before it";
+    if (env.scoreboard.record_status(0, 0, seq) != 1) return status_text(seq, env.scoreboard.record_status(0, 0, seq), 1);
+  }
+
+  // W then DB_SET back to back: the peer woken by the doorbell reads the new data
+  for (int round = 0; round < 4; ++round) {
+    const uint64_t offset = 0x4000 + round * 64;
+    const std::vector<uint8_t> payload = random_bytes(env.random, 64);
+    OpPtr write = env.host_write(0, 2, window_base(0, 0) + offset, payload);
+    env.reg_write(0, reg::kDoorbell + 0x20 + 4 * 1, 1u << round);
+    uint32_t doorbell = 0;
+    uint64_t seen = 0;
+    for (int poll = 0; poll < 2000 && !((doorbell >> round) & 1); ++poll) {
+      OpPtr read = env.reg_read(1, reg::kDoorbell);
+      if (!env.wait_op(read)) return env.error();
+      doorbell = Env::read_word(read);
+      seen = read->done_cycle;
+    }
+    if (!((doorbell >> round) & 1)) return "doorbell bit " + std::to_string(round) + " never reached host 1";
+    const uint64_t b_cycle = env.scoreboard.host_write_b_cycle(0, write->record);
+    if (b_cycle == 0 || b_cycle > seen)
+      return "host 1 saw doorbell bit " + std::to_string(round) + " before the memory B of the write ahead of it";
+    OpPtr read = env.host_read(1, 5, window_base(1, 1) + offset, 64);
+    if (!env.wait_op(read)) return env.error();
+    for (size_t byte = 0; byte < payload.size(); ++byte) {
+      if (read->rdata[byte] != payload[byte]) return "peer read after the doorbell differs at byte " + std::to_string(byte);
+    }
+    env.reg_write(1, reg::kDoorbell + 0x4, 1u << round);
+  }
+  return finish(env);
+}
+
+std::string test_error_after_clear(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  map_windows(env, 0, 1);
+  env.setup_group(0, 0, 0);
+  if (!env.error().empty()) return env.error();
+  env.scoreboard.persistent_errors_expected = true;
+
+  const uint64_t memory = window_xlat(0, 0);
+  std::vector<uint64_t> failing;
+  bool hold_five = true;
+  bool hold_lost = true;
+  env.fabric->fail_b = [&](const MemWrite& write) {
+    return std::find(failing.begin(), failing.end(), write.addr) != failing.end();
+  };
+  env.fabric->hold_b = [&](const MemWrite& write) {
+    return (hold_five && write.addr == memory + (5ull << 12)) || (hold_lost && write.addr == memory + (6ull << 12));
+  };
+  const uint32_t group_err = reg::kGroupBase + reg::kGroupErr;
+  auto page = [&](int index) { return window_base(0, 0) + (uint64_t(index) << 12); };
+
+  // flushes 1 to 3 clean, flush 4 covers a failed write and sets GRP_ERR
+  for (uint32_t seq = 1; seq <= 4; ++seq) {
+    if (seq == 4) failing.push_back(memory + (4ull << 12));
+    env.host_write(0, 1, page(seq), random_bytes(env.random, 256));
+    env.reg_write(0, reg::kFlushReq, seq);
+    if (!wait_records(env, 0, 0, seq)) return env.error().empty() ? "no record for flush " + std::to_string(seq) : env.error();
+  }
+  if (env.scoreboard.record_status(0, 0, 4) != 2) return status_text(4, env.scoreboard.record_status(0, 0, 4), 2);
+  if (env.reg_read_wait(0, group_err) != 1 && env.error().empty()) return "GRP_ERR not set by the failed write";
+
+  // flush 5 pending on a held write, a clear recorded with sequence 6, then write X fails in epoch 6
+  env.host_write(0, 1, page(5), random_bytes(env.random, 256));
+  env.reg_write(0, reg::kFlushReq, 5);
+  env.reg_write(0, group_err, 1);
+  failing.push_back(memory + (6ull << 12));
+  OpPtr lost = env.host_write(0, 1, page(6), random_bytes(env.random, 256));
+  env.reg_write(0, reg::kFlushReq, 6);
+  OpPtr sync = env.reg_read(0, reg::kFlushSync, 9);
+  if (!env.run_until([&] { return sync->accepted; }, 2000)) return "FLUSH_SYNC 7 not accepted";
+  env.run(600);
+  if (env.scoreboard.records(0, 0) != 4) return "a flush completed while flush 5 waits for its write";
+  hold_five = false;
+  if (!wait_records(env, 0, 0, 5)) return env.error().empty() ? "no record for flush 5" : env.error();
+  hold_lost = false;
+  if (!env.run_until([&] { return env.scoreboard.host_write_b_cycle(0, lost->record) != 0; }, 5000))
+    return env.error().empty() ? "write X never got its memory B" : env.error();
+
+  // flush 5 sees GRP_ERR, flush 6 its own epoch, flush 7 the error that arrived after the clear
+  if (!wait_records(env, 0, 0, 6)) return env.error().empty() ? "no record for flush 6" : env.error();
+  if (!env.wait_op(sync)) return env.error();
+  for (uint32_t seq = 5; seq <= 6; ++seq) {
+    if (env.scoreboard.record_status(0, 0, seq) != 2) return status_text(seq, env.scoreboard.record_status(0, 0, seq), 2);
+  }
+  if (Env::read_word(sync) != 0x00020007u)
+    return "FLUSH_SYNC 7 returned " + std::to_string(Env::read_word(sync)) + ", expected sequence 7 with error";
+  if (env.reg_read_wait(0, group_err) != 1 && env.error().empty())
+    return "GRP_ERR clear after the clear was applied, although write X failed after it was recorded";
+
+  // a clear with nothing pending takes effect, and the next flush succeeds
+  env.reg_write(0, group_err, 1);
+  env.host_write(0, 1, page(8), random_bytes(env.random, 256));
+  env.reg_write(0, reg::kFlushReq, 8);
+  if (!wait_records(env, 0, 0, 7)) return env.error().empty() ? "no record for flush 8" : env.error();
+  if (env.scoreboard.record_status(0, 0, 8) != 1) return status_text(8, env.scoreboard.record_status(0, 0, 8), 1);
+  if (env.reg_read_wait(0, group_err) != 0 && env.error().empty()) return "GRP_ERR still set after the second clear";
+  return finish(env);
+}
+
+std::string test_nonpersistent_flush(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.snapshot_rate = 0.02;
+  env.start();
+  map_windows(env, 0, 5);
+  env.setup_group(0, 0, 0);
+  if (!env.error().empty()) return env.error();
+
+  // window 4 is in group 0 without the persistent bit. Its B is held, so a flush that counted it would wait.
+  bool holding = true;
+  uint64_t failing = ~uint64_t{0};
+  env.fabric->hold_b = [&](const MemWrite& write) { return holding && !write.persistent; };
+  env.fabric->fail_b = [&](const MemWrite& write) { return write.addr == failing; };
+  for (uint32_t round = 1; round <= 6; ++round) {
+    holding = true;
+    env.host_write(0, 1, window_base(0, 0) + round * 256, random_bytes(env.random, 256));
+    OpPtr plain = env.host_write(0, 2, window_base(0, 4) + round * 256, random_bytes(env.random, 256));
+    env.reg_write(0, reg::kFlushReq, round);
+    if (!wait_records(env, 0, 0, round))
+      return env.error().empty() ? "flush " + std::to_string(round) + " waits for a non-persistent write" : env.error();
+    if (env.scoreboard.record_status(0, 0, round) != 1)
+      return status_text(round, env.scoreboard.record_status(0, 0, round), 1);
+    if (env.scoreboard.host_write_b_cycle(0, plain->record) != 0) return "a non-persistent write got its B while held";
+    holding = false;
+    if (!env.run_until([&] { return env.scoreboard.host_write_b_cycle(0, plain->record) != 0; }, 5000))
+      return env.error().empty() ? "non-persistent write never got its B" : env.error();
+  }
+
+  // a memory error on a non-persistent write sets MEM_ERR, not GRP_ERR
+  failing = window_xlat(0, 4) + 0x2000;
+  OpPtr bad = env.host_write(0, 2, window_base(0, 4) + 0x2000, random_bytes(env.random, 64));
+  if (!env.run_until([&] { return env.scoreboard.host_write_b_cycle(0, bad->record) != 0; }, 5000))
+    return env.error().empty() ? "the failing write never got its memory B" : env.error();
+  env.run(10);
+  if (env.reg_read_wait(0, reg::kMemErr) != 1 && env.error().empty()) return "MEM_ERR not set by a non-persistent write";
+  if (env.reg_read_wait(0, reg::kGroupBase + reg::kGroupErr) != 0 && env.error().empty())
+    return "GRP_ERR set by a non-persistent write";
+  if (env.apb_read(reg::kApbHostBase + 0x218) != 1 && env.error().empty()) return "MEM_ERR_CNT of host 0 is not 1";
+  env.host_write(0, 1, window_base(0, 0) + 0x3000, random_bytes(env.random, 256));
+  env.reg_write(0, reg::kFlushReq, 7);
+  if (!wait_records(env, 0, 0, 7)) return env.error().empty() ? "no record for flush 7" : env.error();
+  if (env.scoreboard.record_status(0, 0, 7) != 1) return status_text(7, env.scoreboard.record_status(0, 0, 7), 1);
+  std::string result = finish(env);
+  if (!result.empty()) return result;
+  if (env.scoreboard.snapshots_checked() == 0) return "no power-fail snapshot was taken";
+  return {};
+}
+
+std::string test_link_cut_split(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  const int host = 1;
+  map_windows(env, host, 1);
+  env.setup_group(host, 0, 0);
+  if (!env.error().empty()) return env.error();
+  env.scoreboard.persistent_errors_expected = true;
+
+  // 256 bytes at offset 0xC0: the first segment is complete after two beats, the link falls after four
+  env.host[host]->w_leads_aw = false;
+  env.host[host]->w_gap = 0.8;
+  const uint64_t offset = 0x10C0;
+  OpPtr cut = env.host_write(host, 3, window_base(host, 0) + offset, random_bytes(env.random, 256));
+  if (!env.run_until([&] { return cut->accepted && cut->beats_sent >= 4; }, 2000)) return "burst did not start";
+  env.set_link(host, false);
+  env.run(20);
+  env.set_link(host, true);
+  env.run(2);
+  env.host[host]->w_gap = 0.0;
+  if (!env.wait_op(cut)) return env.error();
+  if (cut->bresp != Resp::slverr) return "the cut write got OKAY";
+  if (!env.run_until([&] { return env.idle(); }, 5000)) return stuck(env, "ports did not drain after the link came back");
+
+  // no byte of it reached memory
+  const uint64_t memory = window_xlat(host, 0) + offset;
+  for (uint64_t byte = 0; byte < 256; ++byte) {
+    if (env.fabric->memory().read(memory + byte) != fabric_initial_byte(memory + byte))
+      return "byte " + std::to_string(byte) + " of the cut write reached memory";
+  }
+
+  // the drop leaves WIN_BUSY, so the window can be reprogrammed
+  const uint16_t block = reg::kApbHostBase + host * reg::kApbHostStride;
+  env.apb_write(block + reg::kApbWinClrEn, 1);
+  uint32_t busy = 1;
+  for (int poll = 0; poll < 20 && (busy & 1); ++poll) busy = env.apb_read(block + reg::kApbWinBusy);
+  if ((busy & 1) && env.error().empty()) return "WIN_BUSY of window 0 still set after the cut write was dropped";
+  env.apb_write(block + reg::kApbWinSetEn, 1);
+
+  // the new driver's first flush covers the drop
+  env.setup_group(host, 0, 0);
+  env.reg_write(host, reg::kGroupBase + reg::kGroupErr, 1);
+  env.reg_write(host, reg::kFlushReq, 0x21);
+  if (!wait_records(env, host, 0, 1)) return env.error().empty() ? "no record after the link came back" : env.error();
+  if (env.scoreboard.last_record_status(host, 0) != 2)
+    return "first flush after the cut reports status " + std::to_string(env.scoreboard.last_record_status(host, 0));
+  env.host_write(host, 3, window_base(host, 0) + offset, random_bytes(env.random, 256));
+  env.reg_write(host, reg::kFlushReq, 0x22);
+  if (!wait_records(env, host, 0, 2)) return env.error().empty() ? "no record for the second flush" : env.error();
+  if (env.scoreboard.last_record_status(host, 0) != 1) return "second flush after the cut reports error";
+  return finish(env);
+}
+
+std::string test_msix_mask_late(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  const int host = 2;
+  map_windows(env, host, 1);
+  env.setup_group(host, 0, 0);
+  const uint64_t firmware_base = 0x00B000000000ull;
+  const uint64_t host_base = 0x0000006600000000ull;
+  const uint16_t out = 0x2000 + 0x20 * (8 * host);
+  env.apb_write(out + 0x0, static_cast<uint32_t>(firmware_base) & 0xFFFFF000u);
+  env.apb_write(out + 0x4, static_cast<uint32_t>(firmware_base >> 32) & 0xFFFF);
+  env.apb_write(out + 0x8, 16);
+  env.apb_write(out + 0xC, static_cast<uint32_t>(host_base) & 0xFFFFF000u);
+  env.apb_write(out + 0x10, static_cast<uint32_t>(host_base >> 32));
+  env.apb_write(0x2400 + 0x10 * host + 0x4, 1);
+  if (!env.error().empty()) return env.error();
+
+  // a firmware burst occupies the outbound master, its W held by the host
+  env.host_memory[host]->w_ready = 0.0;
+  const std::vector<uint8_t> payload = random_bytes(env.random, 256);
+  std::vector<std::pair<uint64_t, uint8_t>> bytes;
+  for (size_t index = 0; index < payload.size(); ++index) bytes.emplace_back(host_base + 0x400 + index, payload[index]);
+  env.scoreboard.expect_outbound(host, 0x12, bytes);
+  OpPtr burst = make_write(0x12, firmware_base + 0x400, payload, 0);
+  env.firmware->submit(burst);
+  if (!env.run_until([&] { return burst->accepted; }, 500)) return "firmware burst not accepted";
+  env.run(30);
+  env.host_memory[host]->aw_ready = 0.0;
+
+  // the batch closes behind it, then the vector is masked before the message is granted
+  OpPtr write = env.host_write(host, 1, window_base(host, 0) + 0x100, random_bytes(env.random, 128));
+  env.reg_write(host, reg::kFlushReq, 0x77);
+  if (!env.run_until([&] { return env.scoreboard.host_write_b_cycle(host, write->record) != 0; }, 5000))
+    return env.error().empty() ? "write never got its memory B" : env.error();
+  env.run(40);
+  if (env.scoreboard.records(host, 0) != 0) return "record passed the firmware burst";
+  env.reg_write(host, reg::kMsixTable + 0xC, 1);
+  if (env.reg_read_wait(host, reg::kMsixTable + 0xC) != 1 && env.error().empty()) return "vector 0 not masked";
+  const uint64_t masked = env.cycle();
+  env.host_memory[host]->aw_ready = 1.0;
+  env.host_memory[host]->w_ready = 1.0;
+  if (!wait_records(env, host, 0, 1)) return env.error().empty() ? "no record after the burst" : env.error();
+  env.run(200);
+  if (env.scoreboard.messages(host, 0) != 0)
+    return "message sent for vector 0 masked at cycle " + std::to_string(masked) + ", before the record went out at " +
+           std::to_string(env.scoreboard.last_record_aw_cycle(host, 0));
+  const uint32_t pending = env.reg_read_wait(host, reg::kMsixPba);
+  if (pending != 1 && env.error().empty()) return "MSIX_PBA reads " + std::to_string(pending) + ", expected 0x1";
+
+  // unmask sends it
+  env.reg_write(host, reg::kMsixTable + 0xC, 0);
+  if (!env.run_until([&] { return env.scoreboard.messages(host, 0) == 1; }, 2000))
+    return env.error().empty() ? "no message after unmask" : env.error();
+  if (env.reg_read_wait(host, reg::kMsixPba) != 0 && env.error().empty()) return "MSIX_PBA not cleared by the message";
+  if (!env.wait_op(burst)) return env.error();
+  return finish(env);
+}
+
+std::string test_held_read_trackers(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  for (int host = 0; host < kHosts; ++host) map_windows(env, host, 1);
+  if (!env.error().empty()) return env.error();
+
+  // the other hosts keep reading, so read trackers are scarce
+  std::vector<Stream> streams;
+  for (int host = 1; host < kHosts; ++host) streams.emplace_back(env, host, Pattern::reads);
+  env.on_cycle = [&] {
+    for (Stream& source : streams) source.top_up();
+  };
+
+  // read of X held behind its write, then more reads with the same ID than the host has trackers
+  const uint64_t line = window_base(0, 0) + 0x40000;
+  uint64_t release = ~uint64_t{0};
+  env.fabric->hold_b = [&](const MemWrite& write) {
+    return write.addr == window_xlat(0, 0) + 0x40000 && env.cycle() < release;
+  };
+  env.host_write(0, 1, line, random_bytes(env.random, 256));
+  std::vector<OpPtr> reads;
+  reads.push_back(env.host_read(0, 5, line, 256));
+  for (int index = 0; index < 96; ++index) reads.push_back(env.host_read(0, 5, line + 0x1000 + index * 256, 256));
+  env.run(3000);
+  if (reads.front()->done) return "read completed ahead of the write it must wait for";
+  release = env.cycle();
+  for (const OpPtr& read : reads) {
+    if (!env.wait_op(read, 20000)) return env.error();
+  }
+  env.on_cycle = nullptr;
+  return finish(env);
+}
+
+std::string test_link_short_drop(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  const int host = 1;
+  map_windows(env, host, 2);
+  env.setup_group(host, 0, 0);
+  if (!env.error().empty()) return env.error();
+  env.scoreboard.persistent_errors_expected = true;
+  env.fabric->b_latency_min = 2;
+  env.fabric->b_latency_max = 6;
+
+  // write A at memory with its B held
+  bool holding = true;
+  env.fabric->hold_b = [&](const MemWrite& write) { return holding && write.addr == window_xlat(host, 0); };
+  OpPtr older = env.host_write(host, 0, window_base(host, 0), random_bytes(env.random, 256));
+  if (!env.wait_op(older)) return env.error();
+  env.run(60);
+
+  // D1 to D3 accepted, their W beats still coming when the link falls for a few cycles
+  env.host[host]->w_leads_aw = false;
+  env.host[host]->w_gap = 0.97;
+  std::vector<OpPtr> dropped;
+  for (int index = 1; index <= 3; ++index)
+    dropped.push_back(env.host_write(host, index, window_base(host, 0) + index * 0x1000, random_bytes(env.random, 256)));
+  if (!env.run_until([&] { return dropped.back()->accepted; }, 500)) return "D3 not accepted";
+  if (dropped.front()->beats_sent > dropped.front()->len) return "D1 complete before the link fell";
+  env.set_link(host, false);
+  env.run(3);
+  env.set_link(host, true);
+  env.run(2);
+  env.host[host]->w_gap = 0.0;
+
+  // new write E in group 1, its B due right after A's
+  const std::vector<uint8_t> payload = random_bytes(env.random, 256);
+  OpPtr fresh = env.host_write(host, 0, window_base(host, 1) + 0x2000, payload);
+  if (!env.wait_op(fresh)) return env.error();
+  env.run(100);
+  holding = false;
+  for (const OpPtr& op : dropped) {
+    if (!env.wait_op(op)) return env.error();
+    if (op->bresp != Resp::slverr) return "write cut by the link-down got OKAY";
+  }
+
+  // group 0 reports the drops, group 1 succeeds only after E's B
+  env.setup_group(host, 0, 0);
+  env.setup_group(host, 1, 0);
+  env.reg_write(host, reg::kFlushReq, 0x31);
+  env.reg_write(host, reg::kFlushReq, (1u << 16) | 0x32);
+  if (!wait_records(env, host, 0, 1) || !wait_records(env, host, 1, 1))
+    return env.error().empty() ? "no records after the link came back" : env.error();
+  if (env.scoreboard.last_record_status(host, 0) != 2) return "flush over the dropped writes reports success";
+  if (env.scoreboard.last_record_status(host, 1) != 1) return "flush over write E reports error";
+  std::string result = finish(env);
+  if (!result.empty()) return result;
+  for (size_t byte = 0; byte < payload.size(); ++byte) {
+    if (env.fabric->memory().read(window_xlat(host, 1) + 0x2000 + byte) != payload[byte])
+      return "write E missing from memory at byte " + std::to_string(byte);
+  }
+  return {};
+}
+
+std::string test_record_move(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  map_windows(env, 0, 2);
+  env.setup_group(0, 0, 0);
+  if (!env.error().empty()) return env.error();
+
+  // DB_SET waits for a write of group 1 whose B is held
+  bool holding = true;
+  env.fabric->hold_b = [&](const MemWrite& write) { return holding && write.addr == window_xlat(0, 1); };
+  env.host_write(0, 1, window_base(0, 1), random_bytes(env.random, 256));
+  env.reg_write(0, reg::kDoorbell + 0x20 + 4 * 1, 0x80);
+  const uint64_t moved = record_address(0, 0) + 0x80;
+  env.reg_write(0, reg::kGroupBase + reg::kRecordLo, static_cast<uint32_t>(moved));
+  env.reg_write(0, reg::kFlushReq, 0x44);
+
+  // the flush of group 0 is not held behind the doorbell, and its record goes to the new address
+  if (!wait_records(env, 0, 0, 1)) return env.error().empty() ? "the flush waited behind DB_SET" : env.error();
+  if (env.reg_read_wait(1, reg::kDoorbell) != 0 && env.error().empty()) return "DB_SET took effect before the write's B";
+  holding = false;
+  uint32_t doorbell = 0;
+  for (int poll = 0; poll < 200 && doorbell == 0; ++poll) doorbell = env.reg_read_wait(1, reg::kDoorbell);
+  if (doorbell != 0x80 && env.error().empty()) return "DB of host 1 reads " + std::to_string(doorbell) + ", expected 0x80";
+  return finish(env);
+}
+
+std::string test_link_stale_ops(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  const int host = 2;
+  map_windows(env, host, 1);
+  env.setup_group(host, 0, 0);
+  if (!env.error().empty()) return env.error();
+
+  // four flushes pending on a held write, a fifth waiting, register writes behind it
+  bool holding = true;
+  env.fabric->hold_b = [&](const MemWrite& write) { return holding && write.addr == window_xlat(host, 0); };
+  env.host_write(host, 1, window_base(host, 0), random_bytes(env.random, 256));
+  for (uint32_t tag = 1; tag <= 5; ++tag) env.reg_write(host, reg::kFlushReq, tag);
+  std::vector<OpPtr> stale = {
+      env.reg_write(host, reg::kGroupBase + reg::kRecordLo, static_cast<uint32_t>(record_address(host, 3))),
+      env.reg_write(host, reg::kScratchpad + 4 * 9, 0x5A5A0009u),
+      env.reg_write(host, reg::kDoorbell + 0x20 + 4 * 3, 0x10),
+      env.reg_write(host, reg::kDoorbell + 0x10, 0xFFFFFFFFu),
+  };
+  env.run_until([&] { return std::all_of(stale.begin(), stale.end(), [](const OpPtr& op) { return op->done; }); }, 1000);
+  if (!env.error().empty()) return env.error();
+  if (env.scoreboard.records(host, 0) != 0) return "a flush completed before the held write's B";
+
+  // short link-down, then the new driver sets the group up again
+  env.set_link(host, false);
+  env.run(10);
+  env.set_link(host, true);
+  env.run(2);
+  const uint32_t block = reg::kGroupBase;
+  const uint32_t entry = reg::kMsixTable;
+  env.reg_write(host, block + reg::kRecordLo, static_cast<uint32_t>(record_address(host, 0)));
+  env.reg_write(host, block + reg::kRecordHi, static_cast<uint32_t>(record_address(host, 0) >> 32));
+  env.reg_write(host, entry + 0x0, static_cast<uint32_t>(msix_address(host, 0)));
+  env.reg_write(host, entry + 0x4, static_cast<uint32_t>(msix_address(host, 0) >> 32));
+  env.reg_write(host, entry + 0x8, msix_data(host, 0));
+  OpPtr unmask = env.reg_write(host, entry + 0xC, 0);
+  env.run(50);
+  holding = false;
+  if (!env.wait_op(unmask)) return env.error();
+
+  // the old flushes complete silently and the old register writes have no effect
+  uint32_t seq = 0;
+  for (int poll = 0; poll < 400 && (seq >> 16) != 5; ++poll) seq = env.reg_read_wait(host, reg::kGroupBase + reg::kGroupSeq);
+  if (seq != 0x00050005u && env.error().empty()) return "GRP_SEQ reads " + std::to_string(seq) + ", expected 5 and 5";
+  if (env.scoreboard.records(host, 0) != 0 || env.scoreboard.messages(host, 0) != 0)
+    return "a flush accepted before the link-down wrote a record or message";
+  const uint32_t record = env.reg_read_wait(host, reg::kGroupBase + reg::kRecordLo);
+  if (record != static_cast<uint32_t>(record_address(host, 0)) && env.error().empty())
+    return "GRP_RECORD_LO took the value written before the link-down";
+  if (env.reg_read_wait(host, reg::kDoorbell + 0x8) != 0xFFFFFFFFu && env.error().empty())
+    return "DB_MASK_CLR written before the link-down took effect";
+  if (env.reg_read_wait(3, reg::kDoorbell) != 0 && env.error().empty())
+    return "DB_SET written before the link-down rang host 3";
+  if (env.apb_read(reg::kApbScratchpad + 4 * 9) != 0 && env.error().empty())
+    return "SPAD write from before the link-down took effect";
+
+  // the next flush gets sequence 6 and a record at the new driver's address
+  env.host_write(host, 1, window_base(host, 0) + 0x1000, random_bytes(env.random, 256));
+  env.reg_write(host, reg::kFlushReq, 6);
+  if (!wait_records(env, host, 0, 1)) return env.error().empty() ? "no record for the new driver's flush" : env.error();
+  if (env.scoreboard.record_status(host, 0, 6) != 1) return status_text(6, env.scoreboard.record_status(host, 0, 6), 1);
+  return finish(env);
+}
+
+// every register through the software header
+std::string check_host_registers(Env& env, int host, const char* when) {
+  std::vector<std::pair<uint32_t, uint32_t>> expected = {
+      {GDV_HREG_ID, GDV_BLOCK_ID},
+      {GDV_HREG_HOST_INFO, static_cast<uint32_t>(host)},
+      {GDV_HREG_FLUSH_REQ, 0},
+      {GDV_HREG_MEM_ERR, GDV_HREG_MEM_ERR_RESET},
+      {GDV_HREG_DB, GDV_HREG_DB_RESET},
+      {GDV_HREG_DB_CLR, 0},
+      {GDV_HREG_DB_MASK, GDV_HREG_DB_MASK_RESET},
+      {GDV_HREG_DB_MASK_SET, 0},
+      {GDV_HREG_DB_MASK_CLR, 0},
+      {GDV_HREG_FAULT_POP, 0},
+      {GDV_HREG_FAULT_COUNT, GDV_HREG_FAULT_COUNT_RESET},
+      {GDV_HREG_FAULT_OVF, GDV_HREG_FAULT_OVF_RESET},
+      {GDV_HREG_MSIX_PBA, GDV_HREG_MSIX_PBA_RESET},
+  };
+  for (uint32_t group = 0; group < GDV_NUM_GROUPS; ++group) {
+    expected.push_back({GDV_HREG_GRP_RECORD_LO(group), GDV_HREG_GRP_RECORD_LO_RESET});
+    expected.push_back({GDV_HREG_GRP_RECORD_HI(group), GDV_HREG_GRP_RECORD_HI_RESET});
+    expected.push_back({GDV_HREG_GRP_COALESCE(group), GDV_HREG_GRP_COALESCE_RESET});
+    expected.push_back({GDV_HREG_GRP_ERR(group), GDV_HREG_GRP_ERR_RESET});
+    expected.push_back({GDV_HREG_GRP_SEQ(group), GDV_HREG_GRP_SEQ_RESET});
+  }
+  for (uint32_t peer = 0; peer < GDV_NUM_HOSTS; ++peer) expected.push_back({GDV_HREG_DB_SET(peer), 0});
+  for (uint32_t word = 0; word < 4; ++word) expected.push_back({GDV_HREG_FAULT_HEAD(word), GDV_HREG_FAULT_HEAD_RESET});
+  for (uint32_t vector = 0; vector < GDV_NUM_VECTORS; ++vector) {
+    expected.push_back({GDV_HREG_MSIX_ADDR_LO(vector), GDV_HREG_MSIX_ADDR_LO_RESET});
+    expected.push_back({GDV_HREG_MSIX_ADDR_HI(vector), GDV_HREG_MSIX_ADDR_HI_RESET});
+    expected.push_back({GDV_HREG_MSIX_DATA(vector), GDV_HREG_MSIX_DATA_RESET});
+    expected.push_back({GDV_HREG_MSIX_CTRL(vector), GDV_HREG_MSIX_CTRL_RESET});
+  }
+  std::vector<OpPtr> reads;
+  for (const auto& entry : expected) reads.push_back(env.reg_read(host, entry.first));
+  for (size_t index = 0; index < reads.size(); ++index) {
+    if (!env.wait_op(reads[index])) return env.error();
+    const uint32_t value = Env::read_word(reads[index]);
+    if (value != expected[index].second) {
+      char text[128];
+      std::snprintf(text, sizeof text, "host %d register 0x%03x reads 0x%08x %s, expected 0x%08x", host,
+                    expected[index].first, value, when, expected[index].second);
+      return text;
+    }
+  }
+  return {};
+}
+
+std::string test_reset_values(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  for (int host = 0; host < kHosts; ++host) {
+    std::string result = check_host_registers(env, host, "after reset");
+    if (!result.empty()) return result;
+  }
+
+  // management file
+  std::vector<std::pair<uint16_t, uint32_t>> expected = {
+      {GDV_AREG_ID, GDV_BLOCK_ID},
+      {GDV_AREG_LINK_STATUS, GDV_LINK_STATUS_MASK},
+      {GDV_AREG_OUT_MISS, 0},
+      {GDV_AREG_OUT_MISS_ADDR_LO, 0},
+      {GDV_AREG_OUT_MISS_ADDR_HI, 0},
+  };
+  for (uint32_t index = 0; index < GDV_NUM_SCRATCHPADS; ++index) expected.push_back({GDV_AREG_SPAD(index), 0});
+  for (uint32_t host = 0; host < GDV_NUM_HOSTS; ++host) {
+    expected.push_back({GDV_AREG_DRR_WEIGHT(host), GDV_AREG_DRR_WEIGHT_RESET});
+    for (uint32_t window = 0; window < GDV_NUM_WINDOWS; ++window) {
+      expected.push_back({GDV_AREG_WIN_BASE_LO(host, window), 0});
+      expected.push_back({GDV_AREG_WIN_BASE_HI(host, window), 0});
+      expected.push_back({GDV_AREG_WIN_SIZE(host, window), GDV_AREG_WIN_SIZE_RESET});
+      expected.push_back({GDV_AREG_WIN_XLAT_LO(host, window), 0});
+      expected.push_back({GDV_AREG_WIN_XLAT_HI(host, window), 0});
+      expected.push_back({GDV_AREG_WIN_ATTR(host, window), 0});
+    }
+    for (uint16_t offset : {GDV_AREG_WIN_EN(host), GDV_AREG_WIN_SET_EN(host), GDV_AREG_WIN_CLR_EN(host),
+                            GDV_AREG_WIN_BUSY(host), GDV_AREG_FAULT_CNT(host), GDV_AREG_FAULT_DROP_CNT(host),
+                            GDV_AREG_MEM_ERR_CNT(host), GDV_AREG_OUT_EN(host), GDV_AREG_OUT_SET_EN(host),
+                            GDV_AREG_OUT_CLR_EN(host), GDV_AREG_OUT_FAULT(host)}) {
+      expected.push_back({offset, 0});
+    }
+    for (uint32_t window = 0; window < GDV_NUM_OUT_WINDOWS; ++window) {
+      expected.push_back({GDV_AREG_OUT_BASE_LO(host, window), 0});
+      expected.push_back({GDV_AREG_OUT_BASE_HI(host, window), 0});
+      expected.push_back({GDV_AREG_OUT_SIZE(host, window), GDV_AREG_OUT_SIZE_RESET});
+      expected.push_back({GDV_AREG_OUT_XLAT_LO(host, window), 0});
+      expected.push_back({GDV_AREG_OUT_XLAT_HI(host, window), 0});
+    }
+  }
+  for (const auto& entry : expected) {
+    const uint32_t value = env.apb_read(entry.first);
+    if (!env.error().empty()) return env.error();
+    if (value != entry.second) {
+      char text[128];
+      std::snprintf(text, sizeof text, "APB register 0x%04x reads 0x%08x after reset, expected 0x%08x", entry.first,
+                    value, entry.second);
+      return text;
+    }
+  }
+
+  // a link-down returns the host file to its reset values and keeps the scratchpads
+  const int host = 1;
+  env.reg_write(host, GDV_HREG_GRP_RECORD_LO(1), 0x12345670u);
+  env.reg_write(host, GDV_HREG_GRP_RECORD_HI(2), 0x89ABCDEFu);
+  env.reg_write(host, GDV_HREG_GRP_COALESCE(3), 0x40);
+  env.reg_write(host, GDV_HREG_MSIX_ADDR_LO(5), 0xFEE01000u);
+  env.reg_write(host, GDV_HREG_MSIX_DATA(6), 0x66);
+  env.reg_write(host, GDV_HREG_MSIX_CTRL(7), 0);
+  env.reg_write(host, GDV_HREG_DB_MASK_CLR, 0xFF00u);
+  env.reg_write(host, GDV_HREG_SPAD(4), 0x0BAD0004u);
+  if (env.reg_read_wait(host, GDV_HREG_SPAD(4)) != 0x0BAD0004u && env.error().empty()) return "SPAD[4] write lost";
+  env.set_link(host, false);
+  env.run(8);
+  env.set_link(host, true);
+  env.run(4);
+  std::string result = check_host_registers(env, host, "after a link-down");
+  if (!result.empty()) return result;
+  if (env.apb_read(GDV_AREG_SPAD(4)) != 0x0BAD0004u && env.error().empty()) return "SPAD[4] lost at a link-down";
+  return finish(env);
+}
+
 // performance
 
 struct StreamResult {
@@ -1065,6 +1756,17 @@ const std::vector<TestEntry>& all_tests() {
       {"random_mixed", test_random_mixed},
       {"random_errors", test_random_errors},
       {"reset_midtraffic", test_reset_midtraffic},
+      {"same_line", test_same_line},
+      {"flush_write_order", test_flush_write_order},
+      {"error_after_clear", test_error_after_clear},
+      {"nonpersistent_flush", test_nonpersistent_flush},
+      {"link_cut_split", test_link_cut_split},
+      {"msix_mask_late", test_msix_mask_late},
+      {"held_read_trackers", test_held_read_trackers},
+      {"link_short_drop", test_link_short_drop},
+      {"record_move", test_record_move},
+      {"link_stale_ops", test_link_stale_ops},
+      {"reset_values", test_reset_values},
       {"perf_throughput", test_perf_throughput},
       {"perf_fairness_equal", test_perf_fairness_equal},
       {"perf_fairness_weighted", test_perf_fairness_weighted},
