@@ -4,7 +4,6 @@ Design review
 The plan was reviewed before design work by working concrete cases through it: operations that meet on the same
 state, full queues, errors and resets in mid-operation, and the bandwidth and latency budgets. A second review of the
 plan added the cases marked R2. Each case that held is listed with the fix taken and the test or run that covers it.
-A row whose test has not landed yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -22,13 +21,13 @@ A row whose test has not landed yet says so.
      - high
      - Stage 2 updates every shared count by increment or decrement on the live value, stage 1 sees stage 2 by
        forwarding, and a retire in the same cycle merges with the increment.
-     - open
+     - ``same_line``, ``hazard``; unit testbench of the ordering point; ordering-point model
    * - 2
      - The same gap on the epoch pointer and the allocation sequence. FLUSH then W counts W into the closed epoch, so a
        later flush reports success with W in flight. W then DB_SET gives the doorbell a barrier that misses W.
      - high
      - As row 1.
-     - open
+     - ``flush_write_order``, ``doorbell``, ``hazard``; unit testbench of the ordering point
    * - 3
      - A GRP_ERR clear deferred to sequence 7 is applied just before flush 7 completes and erases a B error on a write
        of epoch 7 that arrived after the clear, so flush 7 reports success for lost data. A link-down drop followed by
@@ -36,58 +35,58 @@ A row whose test has not landed yet says so.
      - high
      - Every epoch keeps its own error bit. A flush reports error if its epoch bit or GRP_ERR is set, and the clear
        touches GRP_ERR only.
-     - open
+     - ``error_after_clear``, ``group_error``, ``link_down``, ``link_cut_split``; flush unit testbench; flush protocol model
    * - 4
      - WIN_BUSY is raised for reads but lowered only at write retire, so it never drains. A split write is counted
        once and retired twice, so the count wraps.
      - medium
      - Segments are counted, reads included. The window travels with write and read trackers, and the count drops at
        write retire, read tracker release and link-down drop.
-     - open
+     - ``window_reprogram``, ``link_cut_split``
    * - 5
      - A window without the persistent bit still has a group. Its writes drain the epoch as soon as they are accepted,
        and a success record goes out while a power-fail snapshot lacks the data.
      - medium
      - Only persistent writes count in an epoch. A B error on a non-persistent write sets the host's MEM_ERR instead.
-     - open
+     - ``nonpersistent_flush``
    * - 6
      - A 256-byte write at offset 0xC0 splits in two. The first segment is complete after one beat and issues. The link
        falls at beat 4 and the write is dropped, but 64 bytes of it are already in memory.
      - medium
      - A segment is eligible only once the last W beat of its whole burst has been accepted.
-     - open
+     - ``link_cut_split``, ``link_down``
    * - 7
      - The record and message wait behind a firmware burst. The host masks the vector meanwhile and the message is
        still sent.
      - low
      - Mask, address and data are read when the message is granted. A masked vector sets its PBA bit, and unmasking
        sends the pending message.
-     - open
+     - ``msix_mask_late``, ``msix_pending``
    * - 8
      - The W buffer write port takes one row a cycle, equal to the memory drain, so its round robin and not the memory
        arbiter sets the shares, and 4:2:1:1 comes out as 1:1:1:1.
      - high
      - The write port is arbitrated by the same weights as the memory scheduler, and host 0 must be able to write a
        beat every cycle.
-     - open
+     - ``perf_fairness_equal``, ``perf_fairness_weighted``, ``perf_throughput``; scheduler unit testbench
    * - 9
      - Read buffer banks chosen by tracker parity. A four-row burst holds one bank for four cycles while a row feeds a
        host for two, so two reading hosts reach only two thirds of the memory read rate.
      - medium
      - Banks are selected by row bit 0, so the rows of a burst alternate, and each host port reads two rows ahead.
-     - open
+     - ``perf_reads`` (four hosts; the two-host case is open)
    * - 10
      - The line table needs two updates per bank per cycle, which no macro offers, and a held read blocked its host's
        writes and flushes.
      - medium
      - The counters are flops, partitioned per host. A held read leaves the stream for a held-read queue and is
        released by the retire sequence.
-     - open
+     - ``perf_isolation``, ``random_mixed``, ``held_read_trackers`` (the share of reads held is not reported yet)
    * - 11
      - A two-segment request needs two tracker-state writes, and the RAM has one write port.
      - low
      - A two-segment request takes two ordering-point cycles. Small mixed traffic is limited to half the combined rate.
-     - open
+     - ``perf_unaligned``
    * - R2-1
      - GRP_ERR is set and flush 5 is pending. The host clears GRP_ERR (recorded with sequence 6) and write X then fails
        in epoch 6. The old clear is applied just before flush 6 completes, so flush 7 finds GRP_ERR clear and a clean
@@ -95,30 +94,30 @@ A row whose test has not landed yet says so.
      - high
      - Errors that arrive after a clear was recorded set an error-after-clear bit, and applying the clear loads GRP_ERR
        from that bit.
-     - open
+     - ``error_after_clear``; flush unit testbench; flush protocol model
    * - R2-2
      - A read of line X is held behind its write. Later reads with the same ID take every read tracker the host may
        have and cannot return ahead of the held read, which needs a tracker when released, so the port hangs.
      - high
      - The read tracker is allocated at the ordering point, before the read can enter the held-read queue.
-     - open
+     - ``held_read_trackers``; unit testbench of the ordering point
    * - R2-3
      - After a short link-down, dropped trackers D1 to D3 wait behind write A for their retire. A new write E issues, and
        the B of E arrives while D1 is the oldest entry, so it retires the wrong tracker.
      - high
      - After a drop no AW of that host is issued until its dropped trackers have retired.
-     - open
+     - ``link_short_drop``; unit testbench of the ordering point
    * - R2-4
      - DB_SET waits in the register queue for earlier writes. A following GRP_RECORD write waits behind it, while the
        next FLUSH_REQ passes on the stream and writes its record to the old address.
      - high
      - Writes of the group registers travel with the flushes from the ordering point to the flush unit, not through
        the register queue.
-     - open
+     - ``record_move``
    * - R2-5
      - A fifth FLUSH_REQ and queued register writes accepted before a link-down reach the flush unit and the register
        file after the link is back up, and act on the new driver's state.
      - high
      - Every operation of the host held in the bridge is marked stale at the link fall. Stale flushes complete
        silently and stale register operations have no effect.
-     - open
+     - ``link_stale_ops`` (listed as a known issue)
