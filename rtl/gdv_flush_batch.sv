@@ -24,6 +24,7 @@ module gdv_flush_batch
   } batch_t;
 
   logic                    open_q;
+  logic                    held_q;
   batch_t                  batch_q;
   logic   [COALESCE_W-1:0] timer_q;
   logic                    record_valid_q;
@@ -36,11 +37,13 @@ module gdv_flush_batch
   logic                    expired;
   logic                    record_free;
   logic                    close_new;
+  logic                    held_d;
   logic                    timer_en;
   logic   [COALESCE_W-1:0] timer_d;
 
-  // a completion of the other status waits while the previous record is held
-  assign stall       = open_q && (batch_q.err != head_err) && record_valid_q;
+  // hold the ring head while a batch waits past its closing cycle, to avoid
+  // merging later flushes into it, and while a status change finds the record held
+  assign stall       = held_q || (open_q && (batch_q.err != head_err) && record_valid_q);
 
   assign close_old   = join_valid && open_q && (batch_q.err != head_err);
   assign start_new   = join_valid && (!open_q || close_old);
@@ -51,6 +54,7 @@ module gdv_flush_batch
   assign expired     = start_new ? (coalesce == '0) : (timer_q == '0);
   assign record_free = (!record_valid_q || take) && !close_old;
   assign close_new   = open_after && expired && record_free;
+  assign held_d      = open_after && expired && !record_free;
 
   always_comb begin
     timer_en = 1'b0;
@@ -68,11 +72,14 @@ module gdv_flush_batch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q  <= 1'b0;
+      held_q  <= 1'b0;
       timer_q <= '0;
     end else if (!link_up) begin
       open_q <= 1'b0;
+      held_q <= 1'b0;
     end else begin
       open_q <= open_after && !close_new;
+      held_q <= held_d;
       if (timer_en) begin
         timer_q <= timer_d;
       end

@@ -18,6 +18,8 @@ module gdv_flush_chk
     input logic        [NUM_HOSTS-1:0]                 outbound_flush_rec_ready,
     input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0] ring_complete,
     input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0] batch_take,
+    input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0] batch_join,
+    input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0] batch_stall,
     input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0] batch_record_valid
 );
 
@@ -94,6 +96,9 @@ module gdv_flush_chk
 
       assert property (@(posedge clk) disable iff (!rst_n)
         batch_take[h][g] |-> batch_record_valid[h][g]);
+
+      // nothing joins a batch that holds the ring head
+      assert property (@(posedge clk) disable iff (!rst_n) batch_join[h][g] |-> !batch_stall[h][g]);
     end
   end
 

@@ -49,6 +49,7 @@ module tb_gdv_flush;
     bit                     err;
     logic [RD_SLOT_W-1:0]   slot;
     bit                     stale;
+    logic [COALESCE_W-1:0]  coalesce;
     longint                 cycle;
   } done_t;
 
@@ -347,6 +348,7 @@ module tb_gdv_flush;
     done.err         = err;
     done.slot        = head.slot;
     done.stale       = stale;
+    done.coalesce    = m_coalesce[h][g];
     done.cycle       = cycle - 1;
     log_done[h][g].push_back(done);
 
@@ -483,6 +485,8 @@ module tb_gdv_flush;
     record_req_t rec;
     int          g;
     bit          found;
+    bit          opened;
+    done_t       first;
     record_t     logged;
 
     rec = flush_outbound_rec[h];
@@ -502,9 +506,27 @@ module tb_gdv_flush;
            "record of host %0d group %0d for sequence %0d, which is not waiting", h, g, rec.seq));
       return;
     end
+    opened = 1'b0;
     while (1) begin
       done_t done;
       done = m_unreported[h][g].pop_front();
+
+      // every flush of a batch completes by its closing cycle
+      if (!opened) begin
+        first  = done;
+        opened = 1'b1;
+      end else if (done.cycle > first.cycle + longint'(first.coalesce)) begin
+        fail($sformatf(
+             "record of host %0d group %0d sequence %0d covers flush %0d, %0d cycles after flush %0d opened the batch with coalescing %0d",
+             h,
+             g,
+             rec.seq,
+             done.seq,
+             done.cycle - first.cycle,
+             first.seq,
+             first.coalesce
+             ));
+      end
       if ((done.err ? FLUSH_ERROR : FLUSH_OK) != rec.status) begin
         fail($sformatf(
              "record of host %0d group %0d sequence %0d has status %0d, flush %0d was %s",
@@ -1212,6 +1234,60 @@ module tb_gdv_flush;
     end
   endtask
 
+  // flushes completing while earlier records wait must not share a record
+  task automatic case_no_coalescing_while_held();
+    start_case("no coalescing while a record waits");
+    ready_percent[0] = 0;
+    push_write(0, 0);
+    for (int i = 0; i < 6; i++) begin
+      push_flush(0, 0, 16'(i));
+    end
+    cycles(10);
+    retire(0, 0, 1'b0);
+    cycles(20);
+    ready_percent[0] = 100;
+    drain();
+    expect_count("records", log_record[0][0].size(), 6);
+    for (int i = 0; i < 6; i++) begin
+      expect_record(0, 0, i, i + 1, 1'b0);
+    end
+
+    // the same with the port ready now and then
+    ready_percent[1] = 30;
+    push_write(1, 1);
+    for (int i = 0; i < 6; i++) begin
+      push_flush(1, 1, 16'(i));
+    end
+    cycles(10);
+    retire(1, 1, 1'b0);
+    drain();
+    expect_count("records with a slow port", log_record[1][1].size(), 6);
+    for (int i = 0; i < 6; i++) begin
+      expect_record(1, 1, i, i + 1, 1'b0);
+    end
+
+    // a window that closes while the record waits takes no later flush
+    ready_percent[2] = 0;
+    push_grp_write(2, 2, HREG_GRP_COALESCE, 32'd2);
+    push_flush(2, 2, 16'h0);
+    cycles(8);
+    push_flush(2, 2, 16'h1);
+    push_flush(2, 2, 16'h2);
+    push_flush(2, 2, 16'h3);
+    cycles(6);
+    push_flush(2, 2, 16'h4);
+    cycles(5);
+    push_flush(2, 2, 16'h5);
+    cycles(20);
+    ready_percent[2] = 100;
+    drain();
+    expect_count("records after a held window", log_record[2][2].size(), 4);
+    expect_record(2, 2, 0, 1, 1'b0);
+    expect_record(2, 2, 1, 4, 1'b0);
+    expect_record(2, 2, 2, 5, 1'b0);
+    expect_record(2, 2, 3, 6, 1'b0);
+  endtask
+
   // the record of flush 1 waits while flush 2 fails and a clear lets flush 3 succeed
   task automatic case_status_change_while_held();
     start_case("status change while the record is held");
@@ -1404,6 +1480,7 @@ module tb_gdv_flush;
     case_link_down();
     case_backpressure();
     case_status_change_while_held();
+    case_no_coalescing_while_held();
     case_drop_after_clear();
     case_drop_then_clear();
     case_second_clear();
