@@ -23,6 +23,13 @@ module gdv_wr_tracker_chk
     input logic      [NUM_HOSTS-1:0][WR_SEQ_W-1:0] retire_seq_q
 );
 
+  function automatic seg_t without_stale(input seg_t seg);
+    seg_t plain;
+    plain       = seg;
+    plain.stale = 1'b0;
+    return plain;
+  endfunction
+
   // ordered stream handshake
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tracker_ingress_seg_ready));
 
@@ -30,11 +37,14 @@ module gdv_wr_tracker_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       tracker_ingress_seg_ready[h] |-> ingress_tracker_seg_valid[h]);
 
+    // a waiting segment may only gain its stale mark, at a link fall
     assert property (@(posedge clk) disable iff (!rst_n)
       ingress_tracker_seg_valid[h] && !tracker_ingress_seg_ready[h]
-      |=> ingress_tracker_seg_valid[h] && $stable(
+      |=> ingress_tracker_seg_valid[h] && (without_stale(
         ingress_tracker_seg[h]
-    ));
+    ) == without_stale(
+        $past(ingress_tracker_seg[h])
+    )) && (ingress_tracker_seg[h].stale || !$past(ingress_tracker_seg[h].stale)));
 
     // held reads leave only once released
     assert property (@(posedge clk) disable iff (!rst_n) held_pop[h] |-> held_head_ready[h]);
