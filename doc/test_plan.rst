@@ -329,3 +329,68 @@ Cover points
      - record_move
    * - Read held while later reads with its ID fill the read slots
      - held_read_trackers
+
+Coverage
+--------
+
+Line and branch coverage is measured with Verilator, as the simulator counts neither. ``make coverage`` builds
+the top-level harness and the unit testbenches again with ``--coverage-line --coverage-user``, runs
+``dv/tests/cases/regression.list`` and every unit testbench with the seeds of ``make test``, and merges the
+points with ``verilator_coverage``. Only files under ``rtl/`` are counted. Testbench, checker and macro model
+files are left out.
+
+A point is counted once per source location, and it is hit when any instance of its module hits it, so the
+four host instances of a unit share their points. A line is every source line of a statement block, and a
+branch is every arm of an ``if``, ``else`` or ``case`` that Verilator instruments.
+
+.. list-table:: Coverage goals
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Measure
+     - Goal
+   * - Lines of ``rtl/``, after waivers
+     - At least 90%
+   * - Branches of ``rtl/``, after waivers
+     - At least 90%
+   * - Cover points of this plan
+     - Each one reached by a test that passes in the same run
+   * - Cover properties in the checkers
+     - Each one hit at least once
+
+The run fails if a build, a unit seed or a top-level test fails (tests listed as known issues excepted), if
+either figure is under its goal, if a waiver lacks a line range or a reason, or if a cover point is not
+reached. Its verdict is one line in ``build/results/coverage.txt``, ``PASS coverage: lines L%, branches B%``
+or ``FAIL coverage:`` followed by the figures and the reasons.
+
+.. list-table:: Coverage outputs in ``build/coverage``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``summary.txt``
+     - Lines and branches per file and per unit, the total, waived points, unused waivers and cover points
+   * - ``uncovered.txt``
+     - Every branch that was never taken and, per file, the lines never run
+   * - ``annotated/``
+     - Each source file with the hit count of every point
+   * - ``merged.dat``
+     - Merged points of every run, for ``verilator_coverage`` queries
+
+Waivers
+~~~~~~~
+
+``dv/coverage_waivers.txt`` holds one waiver a line: the file, a line or range of lines, and the reason. A
+waiver removes the lines and the branches that start on them from both counts. Waivers are kept for code that
+no legal stimulus reaches, such as the default arm of a case that decodes every value, or code that only runs
+while reset is asserted. A waiver whose lines are hit is still reported, so that a waiver never hides code that
+tests can reach.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of this plan are checked by name. A cover point counts as reached when at least one test that
+the table names passes in the coverage run. A test that is listed as a known issue does not reach its cover
+points until it passes. Cover properties written in the bound checkers are counted by the same build and must
+each be hit.
