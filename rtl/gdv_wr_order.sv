@@ -29,19 +29,21 @@ module gdv_wr_order
   logic [      NUM_HOSTS-1:0]              head_valid_q;
   logic [      NUM_HOSTS-1:0][STATE_W-1:0] head_state_q;
   logic [      NUM_HOSTS-1:0]              inflight_q;
+  logic [      NUM_HOSTS-1:0]              refill_q;
   logic [      NUM_HOSTS-1:0]              head_mark_q;
   logic [      NUM_HOSTS-1:0][INDEX_W-1:0] link_q;
 
   logic [      NUM_HOSTS-1:0]              head_avail;
   logic [      NUM_HOSTS-1:0]              head_marked;
   logic [      NUM_HOSTS-1:0]              pop;
-  logic [      NUM_HOSTS-1:0]              fetch_want;
-  logic [      NUM_HOSTS-1:0][INDEX_W-1:0] fetch_addr;
-  logic [      NUM_HOSTS-1:0]              fetch_grant;
-  logic [      NUM_HOSTS-1:0]              fetch_rr_grant;
-  logic                                    fetch_b_first;
+  logic [      NUM_HOSTS-1:0]              b_fetch;
+  logic [      NUM_HOSTS-1:0]              drop_want;
+  logic [      NUM_HOSTS-1:0]              drop_grant;
+  logic [      NUM_HOSTS-1:0]              drop_fetch;
   logic [        INDEX_W-1:0]              ram_rd_addr;
   logic [        STATE_W-1:0]              ram_rd_data;
+  logic [        INDEX_W-1:0]              drop_rd_addr;
+  logic [        STATE_W-1:0]              drop_rd_data;
   logic                                    link_valid;
   logic [        INDEX_W-1:0]              link_tail;
 
@@ -56,22 +58,33 @@ module gdv_wr_order
     assign host_alloc = alloc_valid && (alloc_host == HOST_W'(h));
     assign host_b = b_valid && (b_host == HOST_W'(h));
 
-    assign head_avail[h] = head_valid_q[h] || inflight_q[h];
+    assign head_avail[h] = head_valid_q[h] || inflight_q[h] || refill_q[h];
     assign head_marked[h] = head_mark_q[h];
 
-    assign retire_drop[h] = !host_b && (count_q[h] != '0) && head_avail[h] && head_marked[h];
+    // a drop retires only on its turn at the drop read port, and head_avail stands for a nonzero count
+    assign drop_want[h] = head_avail[h] && head_marked[h];
+    assign retire_drop[h] = drop_grant[h] && !host_b;
     assign pop[h] = host_b || retire_drop[h];
     assign retire_valid[h] = pop[h];
     assign retire_index[h] = head_q[h];
-    assign retire_state[h] = head_valid_q[h] ? head_state_q[h] : ram_rd_data;
+
+    always_comb begin
+      if (head_valid_q[h]) begin
+        retire_state[h] = head_state_q[h];
+      end else if (inflight_q[h]) begin
+        retire_state[h] = ram_rd_data;
+      end else begin
+        retire_state[h] = drop_rd_data;
+      end
+    end
 
     assign remaining = count_q[h] - COUNT_W'(pop[h]);
     assign bypass = host_alloc && (remaining == '0);
 
-    assign fetch_want[h] = (pop[h] && (count_q[h] > COUNT_W'(1)))
-                        || ((count_q[h] != '0) && !head_valid_q[h] && !inflight_q[h]);
+    // every pop that leaves a head reads it in the same cycle, so head state is never stale
+    assign b_fetch[h] = host_b && (count_q[h] > COUNT_W'(1));
+    assign drop_fetch[h] = retire_drop[h] && (count_q[h] > COUNT_W'(1));
     assign host_link = host_alloc && (remaining != '0);
-    assign fetch_addr[h] = pop[h] ? link_q[h] : head_q[h];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -80,6 +93,7 @@ module gdv_wr_order
         tail_q[h]       <= '0;
         head_valid_q[h] <= 1'b0;
         inflight_q[h]   <= 1'b0;
+        refill_q[h]     <= 1'b0;
       end else begin
         if (host_alloc != pop[h]) begin
           count_q[h] <= host_alloc ? count_q[h] + 1'b1 : count_q[h] - 1'b1;
@@ -96,10 +110,11 @@ module gdv_wr_order
           head_valid_q[h] <= 1'b1;
         end else if (pop[h]) begin
           head_valid_q[h] <= 1'b0;
-        end else if (inflight_q[h]) begin
+        end else if (inflight_q[h] || refill_q[h]) begin
           head_valid_q[h] <= 1'b1;
         end
-        inflight_q[h] <= fetch_grant[h];
+        inflight_q[h] <= b_fetch[h];
+        refill_q[h]   <= drop_fetch[h];
       end
     end
 
@@ -132,6 +147,8 @@ module gdv_wr_order
         head_state_q[h] <= alloc_state;
       end else if (!pop[h] && inflight_q[h]) begin
         head_state_q[h] <= ram_rd_data;
+      end else if (!pop[h] && refill_q[h]) begin
+        head_state_q[h] <= drop_rd_data;
       end
     end
   end
@@ -171,28 +188,8 @@ module gdv_wr_order
     end
   end
 
-  // one ram read a cycle, the host taking a b goes first so back-to-back b never finds its head missing
-  gdv_rr_arb #(
-      .N(NUM_HOSTS)
-  ) u_fetch_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (fetch_want),
-      .advance(!fetch_b_first),
-      .grant  (fetch_rr_grant)
-  );
-
-  assign fetch_b_first = b_valid && fetch_want[b_host];
-  assign fetch_grant   = fetch_b_first ? (NUM_HOSTS'(1) << b_host) : fetch_rr_grant;
-
-  always_comb begin
-    ram_rd_addr = '0;
-    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
-      if (fetch_grant[h]) begin
-        ram_rd_addr = fetch_addr[h];
-      end
-    end
-  end
+  // b read port, the host taking the b reads its next head
+  assign ram_rd_addr = link_q[b_host];
 
   gdv_ram_1r1w #(
       .WIDTH(STATE_W),
@@ -202,9 +199,42 @@ module gdv_wr_order
       .wr_en  (alloc_valid),
       .wr_addr(alloc_index),
       .wr_data(alloc_state),
-      .rd_en  (fetch_grant != '0),
+      .rd_en  (b_fetch != '0),
       .rd_addr(ram_rd_addr),
       .rd_data(ram_rd_data)
+  );
+
+  // drop read port on a second copy of the state, one drop retire a cycle
+  // a b cannot wait, so a port shared with drops would leave a dropping host's head unread
+  // for as long as other hosts take b responses
+  gdv_rr_arb #(
+      .N(NUM_HOSTS)
+  ) u_drop_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (drop_want),
+      .advance(retire_drop != '0),
+      .grant  (drop_grant)
+  );
+
+  always_comb begin
+    drop_rd_addr = '0;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      drop_rd_addr = drop_rd_addr | (link_q[h] & {INDEX_W{drop_grant[h]}});
+    end
+  end
+
+  gdv_ram_1r1w #(
+      .WIDTH(STATE_W),
+      .DEPTH(NUM_WR_TRACKERS)
+  ) u_drop_ram (
+      .clk    (clk),
+      .wr_en  (alloc_valid),
+      .wr_addr(alloc_index),
+      .wr_data(alloc_state),
+      .rd_en  (drop_fetch != '0),
+      .rd_addr(drop_rd_addr),
+      .rd_data(drop_rd_data)
   );
 
 endmodule

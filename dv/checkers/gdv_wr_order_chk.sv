@@ -15,7 +15,12 @@ module gdv_wr_order_chk
     input logic [      NUM_HOSTS-1:0]               head_mark_q,
     input logic [      NUM_HOSTS-1:0]               head_avail,
     input logic [      NUM_HOSTS-1:0]               head_marked,
-    input logic [      NUM_HOSTS-1:0]               fetch_grant
+    input logic [      NUM_HOSTS-1:0]               head_valid_q,
+    input logic [      NUM_HOSTS-1:0]               inflight_q,
+    input logic [      NUM_HOSTS-1:0]               refill_q,
+    input logic [      NUM_HOSTS-1:0]               retire_drop,
+    input logic [      NUM_HOSTS-1:0]               b_fetch,
+    input logic [      NUM_HOSTS-1:0]               drop_fetch
 );
 
   // a b always finds its tracker's state read ahead and unmarked
@@ -23,10 +28,20 @@ module gdv_wr_order_chk
   assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> head_avail[b_host]);
   assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> !head_marked[b_host]);
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fetch_grant));
+  // one read a cycle on each state port
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(b_fetch));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(drop_fetch));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(retire_drop));
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     assert property (@(posedge clk) disable iff (!rst_n) count_q[h] <= COUNT_W'(WR_CAP));
+
+    // head state held, or read last cycle on exactly one port, whenever the host has a tracker
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {head_valid_q[h], inflight_q[h], refill_q[h]}
+    ));
+    assert property (@(posedge clk) disable iff (!rst_n) (count_q[h] != '0) == head_avail[h]);
+    assert property (@(posedge clk) disable iff (!rst_n) retire_drop[h] |-> head_marked[h]);
 
     // head copies agree with the list
     assert property (@(posedge clk) disable iff (!rst_n)

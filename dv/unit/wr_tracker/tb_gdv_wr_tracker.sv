@@ -132,6 +132,7 @@ module tb_gdv_wr_tracker;
   int                                     rd_free_percent;
   int                                     reg_release_percent;
   int                                     flush_percent;
+  bit                                     directed;
 
   longint                                 cycle;
   int                                     errors;
@@ -655,53 +656,55 @@ module tb_gdv_wr_tracker;
   task automatic drive_next();
     int candidates[$];
 
-    // scheduler issues one aw or drop
-    if (chance(aw_issue_percent) != 0) begin
+    // scheduler issues one aw or drop, and one b a cycle, unless a directed case drives them
+    if (!directed) begin
+      if (chance(aw_issue_percent) != 0) begin
+        candidates.delete();
+        for (int h = 0; h < NUM_HOSTS; h++) begin
+          if (aw_queue[h].size() != 0 && drops_waiting[h] == 0) begin
+            candidates.push_back(h);
+          end
+        end
+      end else begin
+        candidates.delete();
+      end
+      sched_tracker_drop_valid <= 1'b0;
+      if (candidates.size() != 0) begin
+        int h;
+        int id;
+        h  = candidates[$urandom_range(candidates.size()-1)];
+        id = aw_queue[h].pop_front();
+        if (writes[id].drop) begin
+          sched_tracker_drop_valid   <= 1'b1;
+          sched_tracker_drop_tracker <= WR_TRK_W'(writes[id].tracker);
+        end else begin
+          longint due;
+          due = cycle + longint'($urandom_range(b_latency_max, b_latency_min));
+          if (b_queue[h].size() != 0 && writes[b_queue[h][$]].b_due >= due) begin
+            due = writes[b_queue[h][$]].b_due + 1;
+          end
+          writes[id].b_due = due;
+          b_queue[h].push_back(id);
+        end
+      end
+
+      // one b a cycle
       candidates.delete();
       for (int h = 0; h < NUM_HOSTS; h++) begin
-        if (aw_queue[h].size() != 0 && drops_waiting[h] == 0) begin
+        if (b_queue[h].size() != 0 && writes[b_queue[h][0]].b_due <= cycle && !b_hold[h]
+            && outstanding[h].size() != 0 && outstanding[h][0] == b_queue[h][0]) begin
           candidates.push_back(h);
         end
       end
-    end else begin
-      candidates.delete();
-    end
-    sched_tracker_drop_valid <= 1'b0;
-    if (candidates.size() != 0) begin
-      int h;
-      int id;
-      h  = candidates[$urandom_range(candidates.size()-1)];
-      id = aw_queue[h].pop_front();
-      if (writes[id].drop) begin
-        sched_tracker_drop_valid   <= 1'b1;
-        sched_tracker_drop_tracker <= WR_TRK_W'(writes[id].tracker);
-      end else begin
-        longint due;
-        due = cycle + longint'($urandom_range(b_latency_max, b_latency_min));
-        if (b_queue[h].size() != 0 && writes[b_queue[h][$]].b_due >= due) begin
-          due = writes[b_queue[h][$]].b_due + 1;
-        end
-        writes[id].b_due = due;
-        b_queue[h].push_back(id);
+      route_tracker_b_valid <= 1'b0;
+      if (candidates.size() != 0) begin
+        int h;
+        h = candidates[$urandom_range(candidates.size()-1)];
+        void'(b_queue[h].pop_front());
+        route_tracker_b_valid <= 1'b1;
+        route_tracker_b.host  <= HOST_W'(h);
+        route_tracker_b.resp  <= (chance(err_percent) != 0) ? RESP_SLVERR : RESP_OKAY;
       end
-    end
-
-    // one b a cycle
-    candidates.delete();
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      if (b_queue[h].size() != 0 && writes[b_queue[h][0]].b_due <= cycle && !b_hold[h]
-          && outstanding[h].size() != 0 && outstanding[h][0] == b_queue[h][0]) begin
-        candidates.push_back(h);
-      end
-    end
-    route_tracker_b_valid <= 1'b0;
-    if (candidates.size() != 0) begin
-      int h;
-      h = candidates[$urandom_range(candidates.size()-1)];
-      void'(b_queue[h].pop_front());
-      route_tracker_b_valid <= 1'b1;
-      route_tracker_b.host  <= HOST_W'(h);
-      route_tracker_b.resp  <= (chance(err_percent) != 0) ? RESP_SLVERR : RESP_OKAY;
     end
 
     // read side: issue, data, in-order free per host
@@ -886,6 +889,7 @@ module tb_gdv_wr_tracker;
     rd_free_percent     = 80;
     reg_release_percent = 60;
     flush_percent       = 60;
+    directed            = 0;
   endtask
 
   // directed cases
@@ -1109,6 +1113,74 @@ module tb_gdv_wr_tracker;
     finish_phase("drop at link-down then a new write");
   endtask
 
+  // a drop retires while another host takes back-to-back b, then the dropping host's next write takes
+  // an errored b two cycles after the drop retire
+  task automatic phase_drop_beside_b();
+    int drop_id;
+    int err_id;
+    int epoch;
+    default_knobs();
+    gap_percent = 0;
+    err_percent = 0;
+    directed    = 1;
+    stimulus[1].push_back(make_ctrl(SEG_FLUSH, 1));
+    for (int n = 0; n < 3; n++) begin
+      stimulus[1].push_back(make_mem(SEG_WRITE, pick_addr(n, 0), 7, 1, 1));
+    end
+    for (int n = 0; n < 2; n++) begin
+      stimulus[0].push_back(make_mem(SEG_WRITE, pick_addr(4 + n, 0), 7, 0, 1));
+    end
+    while (stimulus[0].size() != 0 || stimulus[1].size() != 0 || expect_aw[0].size() != 0
+           || expect_aw[1].size() != 0) begin
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+    if (aw_queue[0].size() != 2 || aw_queue[1].size() != 3) begin
+      fail("drop beside b: writes not all allocated");
+    end
+    drop_id = aw_queue[0].pop_front();
+    err_id = aw_queue[0].pop_front();
+    writes[drop_id].drop = 1;
+    epoch = writes[err_id].flush_no % NUM_EPOCHS;
+
+    // drop, then host 1 takes two b while host 0 retires the drop
+    sched_tracker_drop_valid   <= 1'b1;
+    sched_tracker_drop_tracker <= WR_TRK_W'(writes[drop_id].tracker);
+    @(posedge clk);
+    sched_tracker_drop_valid <= 1'b0;
+    for (int n = 0; n < 2; n++) begin
+      void'(aw_queue[1].pop_front());
+      route_tracker_b_valid <= 1'b1;
+      route_tracker_b.host  <= HOST_W'(1);
+      route_tracker_b.resp  <= RESP_OKAY;
+      @(posedge clk);
+    end
+    route_tracker_b_valid <= 1'b1;
+    route_tracker_b.host  <= HOST_W'(0);
+    route_tracker_b.resp  <= RESP_SLVERR;
+    @(posedge clk);
+    route_tracker_b_valid <= 1'b0;
+    repeat (2) @(posedge clk);
+
+    // the errored b is charged to host 0's own group and epoch only
+    if (!writes[drop_id].retired || !writes[err_id].retired) begin
+      fail("drop beside b: host 0 writes not retired");
+    end
+    if (tracker_flush_epoch_busy[0][0][epoch] || !tracker_flush_epoch_err[0][0][epoch]) begin
+      fail($sformatf(
+           "drop beside b: host 0 group 0 epoch %0d busy %b err %b",
+           epoch,
+           tracker_flush_epoch_busy[0][0][epoch],
+           tracker_flush_epoch_err[0][0][epoch]
+           ));
+    end
+    if (tracker_flush_epoch_err[1] != '0) begin
+      fail("drop beside b: host 1 epoch flagged");
+    end
+    directed = 0;
+    finish_phase("drop retire beside back-to-back b");
+  endtask
+
   task automatic phase_random();
     default_knobs();
     for (int h = 0; h < NUM_HOSTS; h++) begin
@@ -1196,6 +1268,7 @@ module tb_gdv_wr_tracker;
     phase_barrier_wrap();
     phase_reserve_cap();
     phase_link_down();
+    phase_drop_beside_b();
     phase_random();
 
     $display("same-cycle retire merges %0d, reads held %0d, most held at once %0d",
