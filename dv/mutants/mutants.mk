@@ -51,3 +51,15 @@ mutant-unit-build:
 	  -j $(JOBS) -Mdir $(BUILD)/unit/$(MUTANT_TB) -o tb
 
 endif
+
+# survivors proved equivalent: the mutated copy is made from the table's own text
+MUTANT_EQUIV_DIR := $(BUILD)/mutants/equiv
+
+.PHONY: mutant-equiv
+mutant-equiv:
+	rm -rf $(MUTANT_EQUIV_DIR) && mkdir -p $(MUTANT_EQUIV_DIR)
+	cp rtl/gdv_pkg.sv rtl/gdv_rr_arb.sv rtl/gdv_drr.sv dv/mutants/equiv/mutant_33.eqy $(MUTANT_EQUIV_DIR)/
+	sed 's/(deficit_sum\[h\] > deficit_limit_q\[h\])/(deficit_sum[h] >= deficit_limit_q[h])/' rtl/gdv_drr.sv \
+	  > $(MUTANT_EQUIV_DIR)/gdv_drr_mutant.sv
+	! cmp -s rtl/gdv_drr.sv $(MUTANT_EQUIV_DIR)/gdv_drr_mutant.sv
+	cd $(MUTANT_EQUIV_DIR) && TMPDIR=/tmp eqy -f mutant_33.eqy
