@@ -30,43 +30,48 @@ module gdv_flush_batch
   logic                    record_valid_q;
   batch_t                  record_q;
 
-  logic                    close_old;
-  logic                    start_new;
-  logic                    open_after;
-  batch_t                  batch_after;
-  logic                    expired;
-  logic                    record_free;
+  logic                    err_change;
+  logic                    record_room;
+  logic                    timer_zero;
+  logic                    join_start;
+  logic                    join_expired;
+  logic                    join_close_new;
+  logic                    idle_close_new;
   logic                    close_new;
+  logic                    record_set;
   logic                    held_d;
-  logic                    timer_en;
-  logic   [COALESCE_W-1:0] timer_d;
+  logic                    timer_start;
+  logic                    timer_count;
+  logic   [COALESCE_W-1:0] timer_load;
+  batch_t                  join_batch;
+  batch_t                  record_d;
+
+  assign err_change = open_q && (batch_q.err != head_err);
 
   // hold the ring head while a batch waits past its closing cycle, to avoid
   // merging later flushes into it, and while a status change finds the record held
-  assign stall       = held_q || (open_q && (batch_q.err != head_err) && record_valid_q);
+  assign stall = held_q || (err_change && record_valid_q);
 
-  assign close_old   = join_valid && open_q && (batch_q.err != head_err);
-  assign start_new   = join_valid && (!open_q || close_old);
-  assign open_after  = open_q || join_valid;
-  assign batch_after = join_valid ? '{tag: join_tag, seq: join_seq, err: head_err} : batch_q;
+  assign record_room = !record_valid_q || take;
+  assign timer_zero = (timer_q == '0);
+  assign timer_load = (coalesce == '0) ? '0 : coalesce - 1'b1;
+  assign join_batch = '{tag: join_tag, seq: join_seq, err: head_err};
+
+  // close with and without a join, as the join arrives late
+  assign join_start = !open_q || err_change;
+  assign join_expired = join_start ? (coalesce == '0) : timer_zero;
+  assign join_close_new = join_expired && record_room && !err_change;
+  assign idle_close_new = open_q && timer_zero && record_room;
+
+  assign close_new = join_valid ? join_close_new : idle_close_new;
+  assign record_set = join_valid ? (err_change || join_close_new) : idle_close_new;
+  assign held_d      = join_valid ? (join_expired && !(record_room && !err_change))
+                                  : (open_q && timer_zero && !record_room);
+  assign record_d = (join_valid && !err_change) ? join_batch : batch_q;
 
   // timer
-  assign expired     = start_new ? (coalesce == '0) : (timer_q == '0);
-  assign record_free = (!record_valid_q || take) && !close_old;
-  assign close_new   = open_after && expired && record_free;
-  assign held_d      = open_after && expired && !record_free;
-
-  always_comb begin
-    timer_en = 1'b0;
-    timer_d  = timer_q;
-    if (start_new) begin
-      timer_en = 1'b1;
-      timer_d  = (coalesce == '0) ? '0 : coalesce - 1'b1;
-    end else if (open_q && (timer_q != '0)) begin
-      timer_en = 1'b1;
-      timer_d  = timer_q - 1'b1;
-    end
-  end
+  assign timer_start = join_valid && join_start;
+  assign timer_count = open_q && !timer_zero;
 
   // open batch
   always_ff @(posedge clk or negedge rst_n) begin
@@ -78,17 +83,19 @@ module gdv_flush_batch
       open_q <= 1'b0;
       held_q <= 1'b0;
     end else begin
-      open_q <= open_after && !close_new;
+      open_q <= (open_q || join_valid) && !close_new;
       held_q <= held_d;
-      if (timer_en) begin
-        timer_q <= timer_d;
+      if (timer_start) begin
+        timer_q <= timer_load;
+      end else if (timer_count) begin
+        timer_q <= timer_q - 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (join_valid) begin
-      batch_q <= batch_after;
+      batch_q <= join_batch;
     end
   end
 
@@ -98,7 +105,7 @@ module gdv_flush_batch
       record_valid_q <= 1'b0;
     end else if (!link_up) begin
       record_valid_q <= 1'b0;
-    end else if (close_old || close_new) begin
+    end else if (record_set) begin
       record_valid_q <= 1'b1;
     end else if (take) begin
       record_valid_q <= 1'b0;
@@ -106,10 +113,8 @@ module gdv_flush_batch
   end
 
   always_ff @(posedge clk) begin
-    if (close_old) begin
-      record_q <= batch_q;
-    end else if (close_new) begin
-      record_q <= batch_after;
+    if (record_set) begin
+      record_q <= record_d;
     end
   end
 

@@ -46,6 +46,7 @@ module gdv_flush_ring
   logic                          clear_pending_q;
   logic        [FLUSH_SEQ_W-1:0] clear_seq_q;
   logic                          err_after_clear_q;
+  logic                          clear_at_head_q;
 
   ring_entry_t                   head_entry;
   logic                          head_valid;
@@ -66,6 +67,13 @@ module gdv_flush_ring
   logic        [FLUSH_SEQ_W-1:0] clear_seq_d;
   logic                          err_after_clear_d;
   logic                          clear_seq_en;
+  logic        [FLUSH_SEQ_W-1:0] head_seq_after;
+  logic        [FLUSH_SEQ_W-1:0] clear_seq_new;
+  logic                          old_at_head;
+  logic                          old_after_head;
+  logic                          new_at_head;
+  logic                          new_after_head;
+  logic                          clear_at_head_d;
 
   // ring head
   assign head_entry = entry_q[head_q];
@@ -77,8 +85,9 @@ module gdv_flush_ring
   assign head_needs_batch = !head_entry.sync && !head_stale;
   assign ring_empty = (valid_q == '0);
 
-  // a clear recorded with this sequence is applied just before it completes
-  assign clear_at_head = clear_pending_q && (clear_seq_q == head_seq);
+  // a clear recorded with this sequence is applied just before it completes.
+  // the match is registered because head_err feeds the batch close logic.
+  assign clear_at_head = clear_at_head_q;
   assign head_err = epoch_err[head_q] || (clear_at_head ? err_after_clear_q : grp_err_q);
 
   assign head_sync_ready = head_ready && head_needs_port;
@@ -169,10 +178,10 @@ module gdv_flush_ring
         clear_pending_d = 1'b0;
       end else if (!pending_applied) begin
         clear_pending_d   = 1'b1;
-        clear_seq_d       = seq_next_q + 1'b1;
+        clear_seq_d       = clear_seq_new;
         clear_seq_en      = 1'b1;
         err_after_clear_d = 1'b0;
-      end else if (clear_seq_q == seq_next_q + 1'b1) begin
+      end else if (clear_seq_q == clear_seq_new) begin
         err_after_clear_d = 1'b0;
       end
     end
@@ -185,16 +194,34 @@ module gdv_flush_ring
     end
   end
 
+  // clear match for the next head, compared ahead of the late complete
+  assign head_seq_after = seq_done_q + FLUSH_SEQ_W'(2);
+  assign clear_seq_new  = seq_next_q + 1'b1;
+  assign old_at_head    = (clear_seq_q == head_seq);
+  assign old_after_head = (clear_seq_q == head_seq_after);
+  assign new_at_head    = (clear_seq_new == head_seq);
+  assign new_after_head = (clear_seq_new == head_seq_after);
+
+  always_comb begin
+    if (clear_seq_en) begin
+      clear_at_head_d = clear_pending_d && (complete ? new_after_head : new_at_head);
+    end else begin
+      clear_at_head_d = clear_pending_d && (complete ? old_after_head : old_at_head);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grp_err_q         <= 1'b0;
       clear_pending_q   <= 1'b0;
       clear_seq_q       <= '0;
       err_after_clear_q <= 1'b0;
+      clear_at_head_q   <= 1'b0;
     end else begin
       grp_err_q         <= grp_err_d;
       clear_pending_q   <= clear_pending_d;
       err_after_clear_q <= err_after_clear_d;
+      clear_at_head_q   <= clear_at_head_d;
       if (clear_seq_en) begin
         clear_seq_q <= clear_seq_d;
       end
