@@ -1,0 +1,60 @@
+Known issues
+============
+
+Every failing test, missed target and feature not yet built is listed here with its reason. A test listed in
+``dv/tests/known_issues.txt`` still runs in ``make test`` and is reported as ``XFAIL`` without failing the run. No
+test is listed there in this revision.
+
+Timing margin
+-------------
+
+``make synth`` meets 1,876 ps at the ASAP7 slow corner with +37 ps of setup slack on the netlist, and the tool's
+layout estimate (wires, clock tree, port buffers) leaves +6 ps. The worst paths run from the flush rings into the
+coalescing batch registers (``u_flush/.../u_ring/seq_done_q`` to ``u_batch/timer_q``). The margin is too thin to
+expect a routed design to close without further work. The next steps are to take the join decision out of the batch
+timer update and to register the ring's "head ready and not stale" flag. Slack also moves by up to about 100 ps
+between runs, because synthesis spends spare time on area.
+
+Checks not yet in CI
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - Reason
+   * - ``make coverage``
+     - The coverage build of the harness and the unit testbenches takes longer than the time left for this revision
+       in CI. A partial run (top-level suite and the ordering point's unit testbench) measured 98.3% of lines and
+       96.9% of branches of ``rtl/``, and ``gdv_regs`` alone was at 89.7% of branches. The test plan's cover points
+       have not yet been checked in one complete run.
+   * - ``make synth``
+     - Synthesis of the full design takes about four minutes and 2 GB. It is run by hand before a release.
+   * - ``make model``
+     - The protocol models run outside CI by design. The flush model with two clears takes about eight minutes and
+       is run by hand after a change to the clear rules.
+
+Not yet built
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Item
+     - Reason
+   * - ``make pnr``
+     - Place and route, equivalence of the routed netlist with the RTL, the gate-level top-level test and the
+       start from unknown state in gate-level simulation are not written yet.
+   * - Read held share
+     - No test reports the share of reads held by the line table under write load, which the design review row on
+       the line table asks for.
+   * - Two-host read bandwidth
+     - ``perf_reads`` measures four hosts reading. The two-host figure of the design review row on read buffer
+       banking is not reported at the top level (the response router was measured at one beat per cycle per host
+       port with two hosts in a unit-level run).
+   * - Barrier compare range
+     - A register operation's barrier is compared with the retire sequence by a wrap-safe compare that is valid
+       over half the sequence range (256 retirements). An operation is released within a few cycles of its barrier
+       being reached, so the range is not approached, but no assertion checks it.
