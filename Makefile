@@ -12,6 +12,9 @@ JOBS ?= $(shell nproc)
 UNIT_TESTS := wr_tracker flush mem_sched ram_map
 UNIT_SEEDS := 1 2 3
 
+# mutants run in CI for the units with a testbench of their own; the rest are run by hand
+MUTANT_UNITS ?= tracker flush sched
+
 .PHONY: all lint elab test unit-test model-test top-test model synth coverage clean
 
 all: lint elab test

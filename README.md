@@ -54,14 +54,14 @@ Each feature below is exercised by the tests named in doc/test_plan.rst.
 ## Running
 
 ```
-make lint elab test
+make lint elab test formal mutants
 ```
 
 `make lint` runs Verilator with `-Wall` and slang on the full-size build and on the reduced build used by the proofs,
 `make elab` reads the whole design with the synthesis tool and refuses latches, combinational loops and undriven or
 multiply driven nets, and `make test` runs the unit testbenches, the reference model's self-test and the top-level suite and ends with a line
-`N passed, N failed`, `make formal` runs the proofs, and `make mutants MUTANT_UNITS="..."` runs the deliberate test
-bugs of the named units. Outside CI, `make coverage` measures line and branch coverage, `make synth` synthesizes the
+`N passed, N failed`, `make formal` runs the proofs, and `make mutants` runs the deliberate test bugs of the units
+that have a testbench of their own (`MUTANT_UNITS` names others). Outside CI, `make coverage` measures line and branch coverage, `make synth` synthesizes the
 design for ASAP7 and `make model` runs the protocol models. The tools that run each step, and their
 versions, are listed in tools/README.rst.
 
