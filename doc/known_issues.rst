@@ -29,6 +29,12 @@ Checks not yet in CI
        in CI. A partial run (top-level suite and the ordering point's unit testbench) measured 98.3% of lines and
        96.9% of branches of ``rtl/``, and ``gdv_regs`` alone was at 89.7% of branches. The test plan's cover points
        have not yet been checked in one complete run.
+   * - ``make mutants`` for the ingress, response router, registers and outbound
+     - The rows of these units are caught by top-level tests, and each needs a harness build of its own, so the 22
+       rows take longer than CI allows in this revision. Run by hand, rows 01, 03 and 04 were killed and row 02
+       survived. Row 02 changes ``offset - HREG_GRP_BASE`` to ``offset + HREG_GRP_BASE`` in the ingress register
+       decode, and only bits 6 to 0 of the result are used, which the two forms share, so the row is expected to be
+       equivalent. The proof has not been run. The other rows have not been run.
    * - ``make synth``
      - Synthesis of the full design takes about four minutes and 2 GB. It is run by hand before a release.
    * - ``make model``
