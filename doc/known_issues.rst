@@ -25,10 +25,11 @@ Checks not yet in CI
    * - Check
      - Reason
    * - ``make coverage``
-     - The coverage build of the harness and the unit testbenches takes longer than the time left for this revision
-       in CI. A partial run (top-level suite and the ordering point's unit testbench) measured 98.3% of lines and
-       96.9% of branches of ``rtl/``, and ``gdv_regs`` alone was at 89.7% of branches. The test plan's cover points
-       have not yet been checked in one complete run.
+     - One complete run took 22 minutes on a loaded machine, more than CI allows in this revision. It measured
+       99.0% of lines and 98.6% of branches of ``rtl/`` and still ends in FAIL, because the RAM mapping testbench
+       (``dv/unit/ram_map``) stops at its line 245 in the Verilator coverage build on seeds 1 to 3, while it passes
+       in ``make test`` under the simulator. The cause has not been looked at. The test plan's cover points were
+       not checked in that run because of the failed step.
    * - ``make mutants`` for the ingress, response router, registers and outbound
      - The rows of these units are caught by top-level tests, and each needs a harness build of its own, so the 22
        rows take longer than CI allows in this revision. Run by hand, rows 01, 03 and 04 were killed and row 02
