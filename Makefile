@@ -7,6 +7,7 @@ BUILD := build
 RESULTS := $(BUILD)/results
 VERILATOR ?= verilator
 SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
 JOBS ?= $(shell nproc)
 
 UNIT_TESTS := wr_tracker flush mem_sched ram_map
@@ -19,12 +20,17 @@ MUTANT_UNITS ?= tracker flush sched
 
 all: lint elab test
 
-# lint: both shipped builds, full size and the small size used by the proofs
+# lint: both shipped builds, full size and the small size used by the proofs, and the rtl formatting
 lint:
 	$(VERILATOR) --lint-only -Wall -F $(RTL_LIST) --top-module gdv_top
 	$(VERILATOR) --lint-only -Wall -DGDV_SMALL -F $(RTL_LIST) --top-module gdv_top
 	$(SLANG) -q -F $(RTL_LIST) --top gdv_top
 	$(SLANG) -q -DGDV_SMALL -F $(RTL_LIST) --top gdv_top
+	@command -v $(VERIBLE_FORMAT) >/dev/null || { echo "lint: $(VERIBLE_FORMAT) not found"; exit 1; }
+	@status=0; for file in rtl/*.sv rtl/asap7/*.sv; do \
+	  $(VERIBLE_FORMAT) --flagfile=.verible-format.flags --verify $$file > /dev/null 2>&1 \
+	    || { echo "lint: $$file is not formatted"; status=1; }; \
+	done; exit $$status
 
 elab:
 	$(ELAB_CMD)

@@ -61,12 +61,11 @@ module gdv_drr #(
   // payment checks, with and without a refill
   always_comb begin
     for (int h = 0; h < N; h++) begin
-      deficit_sum[h] = deficit_q[h] + DEFICIT_W'(quantum_q[h]);
+      deficit_sum[h]  = deficit_q[h] + DEFICIT_W'(quantum_q[h]);
       deficit_fill[h] = (deficit_sum[h] > deficit_limit_q[h]) ? deficit_limit_q[h] : deficit_sum[h];
-      pay_now[h] = deficit_q[h] >= DEFICIT_W'(cost[h]);
-      pay_fill[h]     = (deficit_sum[h] >= DEFICIT_W'(cost[h]))
-                     && (deficit_limit_q[h] >= DEFICIT_W'(cost[h]));
-      send_now[h] = ready[h] && pay_now[h];
+      pay_now[h]      = deficit_q[h] >= DEFICIT_W'(cost[h]);
+      pay_fill[h]     = (deficit_sum[h] >= DEFICIT_W'(cost[h])) && (deficit_limit_q[h] >= DEFICIT_W'(cost[h]));
+      send_now[h]     = ready[h] && pay_now[h];
     end
   end
 
@@ -85,8 +84,7 @@ module gdv_drr #(
   end
 
   // round robin, first requester above the last winner
-  function automatic logic [N-1:0] pick_first(input logic [N-1:0] request,
-                                              input logic [N-1:0] mask);
+  function automatic logic [N-1:0] pick_first(input logic [N-1:0] request, input logic [N-1:0] mask);
     logic [N-1:0] request_masked;
     request_masked = request & mask;
     if (request_masked != '0) begin

@@ -1,27 +1,27 @@
 module gdv_fifo #(
-  parameter int unsigned WIDTH = 8,
-  parameter int unsigned DEPTH = 4,
-  parameter int unsigned AFULL_FREE = 1,
-  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned DEPTH = 4,
+    parameter int unsigned AFULL_FREE = 1,
+    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
-  input  logic               flush,
-  input  logic               push,
-  input  logic [WIDTH-1:0]   push_data,
-  input  logic               pop,
-  output logic [WIDTH-1:0]   head_data,
-  output logic               empty,
-  output logic               full,
-  output logic               afull,
-  output logic [COUNT_W-1:0] count
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               flush,
+    input  logic               push,
+    input  logic [  WIDTH-1:0] push_data,
+    input  logic               pop,
+    output logic [  WIDTH-1:0] head_data,
+    output logic               empty,
+    output logic               full,
+    output logic               afull,
+    output logic [COUNT_W-1:0] count
 );
 
-  logic [DEPTH-1:0][WIDTH-1:0] mem_q;
-  logic [PTR_W-1:0]            wr_ptr_q;
-  logic [PTR_W-1:0]            rd_ptr_q;
-  logic [COUNT_W-1:0]          count_q;
+  logic [  DEPTH-1:0][WIDTH-1:0] mem_q;
+  logic [  PTR_W-1:0]            wr_ptr_q;
+  logic [  PTR_W-1:0]            rd_ptr_q;
+  logic [COUNT_W-1:0]            count_q;
 
   function automatic logic [PTR_W-1:0] ptr_next(input logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;

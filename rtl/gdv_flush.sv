@@ -115,9 +115,7 @@ module gdv_flush
           if (!host_link_up[h]) begin
             record_addr_q[h][g] <= '0;
             coalesce_q[h][g]    <= '0;
-          end else if (op_is_grp_write
-                       && (op_q.host == HOST_W'(h))
-                       && (op_q.group == GROUP_W'(g))) begin
+          end else if (op_is_grp_write && (op_q.host == HOST_W'(h)) && (op_q.group == GROUP_W'(g))) begin
             if (op_grp_reg == HREG_GRP_RECORD_LO[GRP_REG_W-1:0]) begin
               record_addr_q[h][g][31:0] <= {op_q.reg_wdata[31:RECORD_LSB], RECORD_LSB'(0)};
             end
@@ -165,9 +163,7 @@ module gdv_flush
           .seq_done        (ring_seq_done[h][g])
       );
 
-      assign batch_join[h][g] = ring_complete[h][g]
-                             && !ring_complete_sync[h][g]
-                             && !ring_complete_stale[h][g];
+      assign batch_join[h][g] = ring_complete[h][g] && !ring_complete_sync[h][g] && !ring_complete_stale[h][g];
 
       gdv_flush_batch u_batch (
           .clk         (clk),

@@ -65,8 +65,7 @@ module gdv_flush_batch
 
   assign close_new = join_valid ? join_close_new : idle_close_new;
   assign record_set = join_valid ? (err_change || join_close_new) : idle_close_new;
-  assign held_d      = join_valid ? (join_expired && !(record_room && !err_change))
-                                  : (open_q && timer_zero && !record_room);
+  assign held_d = join_valid ? (join_expired && !(record_room && !err_change)) : (open_q && timer_zero && !record_room);
   assign record_d = (join_valid && !err_change) ? join_batch : batch_q;
 
   // timer

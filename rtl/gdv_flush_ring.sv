@@ -76,29 +76,27 @@ module gdv_flush_ring
   logic                          clear_at_head_d;
 
   // ring head
-  assign head_entry = entry_q[head_q];
-  assign head_valid = valid_q[head_q];
-  assign head_seq = seq_done_q + 1'b1;
-  assign head_stale = stale_q[head_q] || !link_up;
-  assign head_ready = head_valid && !epoch_busy[head_q];
-  assign head_needs_port = head_entry.sync && !head_stale;
+  assign head_entry       = entry_q[head_q];
+  assign head_valid       = valid_q[head_q];
+  assign head_seq         = seq_done_q + 1'b1;
+  assign head_stale       = stale_q[head_q] || !link_up;
+  assign head_ready       = head_valid && !epoch_busy[head_q];
+  assign head_needs_port  = head_entry.sync && !head_stale;
   assign head_needs_batch = !head_entry.sync && !head_stale;
-  assign ring_empty = (valid_q == '0);
+  assign ring_empty       = (valid_q == '0);
 
   // a clear recorded with this sequence is applied just before it completes.
   // the match is registered because head_err feeds the batch close logic.
-  assign clear_at_head = clear_at_head_q;
-  assign head_err = epoch_err[head_q] || (clear_at_head ? err_after_clear_q : grp_err_q);
+  assign clear_at_head    = clear_at_head_q;
+  assign head_err         = epoch_err[head_q] || (clear_at_head ? err_after_clear_q : grp_err_q);
 
-  assign head_sync_ready = head_ready && head_needs_port;
-  assign complete         = head_ready
-                         && (!head_needs_port || sync_grant)
-                         && !(head_needs_batch && batch_stall);
+  assign head_sync_ready  = head_ready && head_needs_port;
+  assign complete         = head_ready && (!head_needs_port || sync_grant) && !(head_needs_batch && batch_stall);
 
-  assign complete_sync = head_entry.sync;
-  assign complete_stale = head_stale;
-  assign complete_tag = head_entry.tag;
-  assign complete_seq = head_seq;
+  assign complete_sync    = head_entry.sync;
+  assign complete_stale   = head_stale;
+  assign complete_tag     = head_entry.tag;
+  assign complete_seq     = head_seq;
   assign complete_rd_slot = head_entry.rd_slot;
 
   // entries

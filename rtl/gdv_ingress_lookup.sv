@@ -55,8 +55,7 @@ module gdv_ingress_lookup
     logic [SEG_BEAT_W-1:0] second_beats;
   } lookup_s2_t;
 
-  function automatic logic in_range(input logic [REG_OFFSET_W-1:0] offset,
-                                    input logic [REG_OFFSET_W-1:0] base,
+  function automatic logic in_range(input logic [REG_OFFSET_W-1:0] offset, input logic [REG_OFFSET_W-1:0] base,
                                     input logic [REG_OFFSET_W-1:0] bytes);
     logic [REG_OFFSET_W-1:0] rel;
     rel = offset - base;
@@ -80,8 +79,7 @@ module gdv_ingress_lookup
 
     grp_rel = offset - HREG_GRP_BASE;
     grp_reg = grp_rel & REG_OFFSET_W'(HREG_GRP_STRIDE - 1);
-    grp_hit = in_range(offset, HREG_GRP_BASE, REG_OFFSET_W'(NUM_GROUPS * HREG_GRP_STRIDE)) &&
-        (grp_reg <= HREG_GRP_SEQ);
+    grp_hit = in_range(offset, HREG_GRP_BASE, REG_OFFSET_W'(NUM_GROUPS * HREG_GRP_STRIDE)) && (grp_reg <= HREG_GRP_SEQ);
     sync_hit = in_range(offset, HREG_FLUSH_SYNC, REG_OFFSET_W'(NUM_GROUPS * WORD_BYTES));
 
     // single registers
@@ -162,8 +160,7 @@ module gdv_ingress_lookup
     logic [PAGE_W-1:0] diff;
     assign diff = (req_s1.addr[HOST_ADDR_W-1:WIN_PAGE_LSB] ^ regs_ingress_win_cfg[w].base) &
         ~regs_ingress_win_cfg[w].mask;
-    assign match_s1[w] = regs_ingress_win_cfg[w].en && (regs_ingress_win_cfg[w].bar == req_s1.user) &&
-        (diff == '0);
+    assign match_s1[w] = regs_ingress_win_cfg[w].en && (regs_ingress_win_cfg[w].bar == req_s1.user) && (diff == '0);
   end
 
   // the last beat leaves the 4 KiB page when len exceeds the beats left in it
@@ -184,8 +181,7 @@ module gdv_ingress_lookup
 
     // split at the 256-byte boundary
     result_s1.split = end_s1[BEAT_POS_W-1];
-    result_s1.first_beats = result_s1.split ? ~req_s1.addr[BLOCK_LSB-1:BEAT_LSB] :
-        req_s1.len[SEG_BEAT_W-1:0];
+    result_s1.first_beats = result_s1.split ? ~req_s1.addr[BLOCK_LSB-1:BEAT_LSB] : req_s1.len[SEG_BEAT_W-1:0];
     result_s1.second_beats = end_s1[SEG_BEAT_W-1:0];
   end
 

@@ -47,8 +47,7 @@ module gdv_ingress_stream
 
   // a register write waits for its beat, and is dropped if link-down cut it first
   assign head_wait = head.need_beat && !beat_in_q[rd_ptr_q];
-  assign head_discard = head_valid && head.need_beat &&
-      (beat_in_q[rd_ptr_q] ? dead_q[rd_ptr_q] : head_stale);
+  assign head_discard = head_valid && head.need_beat && (beat_in_q[rd_ptr_q] ? dead_q[rd_ptr_q] : head_stale);
 
   assign out_free = !out_valid_q || tracker_ingress_seg_ready;
   assign send = head_valid && !head_wait && !head_discard && out_free;

@@ -41,6 +41,6 @@ module gdv_line_table
 
   // the stage-2 increment lands at the end of this cycle, so a stage-1 lookup must see it now
   assign inc_forward = inc_valid && (inc_index == lookup_index) && ((inc_banks & lookup_banks) != '0);
-  assign lookup_hit = (bank_hit != '0) || inc_forward;
+  assign lookup_hit  = (bank_hit != '0) || inc_forward;
 
 endmodule

@@ -156,8 +156,7 @@ module gdv_mem_sched
     assign aw_cost[h] = COST_W'(aw_head[h].rows) + 1'b1;
     assign ar_cost[h] = COST_W'(ar_head[h].rows) + 1'b1;
     assign aw_drop_ready[h] = !aw_empty[h] && wbuf_burst_ready[h] && wbuf_burst_drop[h];
-    assign aw_issue_ready[h] = !aw_empty[h] && wbuf_burst_ready[h] && !wbuf_burst_drop[h]
-                            && (drop_pending_q[h] == '0);
+    assign aw_issue_ready[h] = !aw_empty[h] && wbuf_burst_ready[h] && !wbuf_burst_drop[h] && (drop_pending_q[h] == '0);
     assign aw_burst_pop[h] = aw_pop[h] && aw_head[h].burst_last;
     assign aw_head_rows[h] = aw_head[h].rows;
   end
@@ -315,11 +314,7 @@ module gdv_mem_sched
 
   always_ff @(posedge clk) begin
     if (ar_issue) begin
-      mem_ar_q <= '{
-          addr: ar_issue_seg.addr,
-          rows: ar_issue_seg.rows,
-          tracker: ar_issue_seg.tracker
-      };
+      mem_ar_q <= '{addr: ar_issue_seg.addr, rows: ar_issue_seg.rows, tracker: ar_issue_seg.tracker};
     end
   end
 

@@ -101,20 +101,8 @@ module gdv_outbound
   logic                          rd_miss;
   logic      [    FW_ADDR_W-1:0] rd_miss_addr;
 
-  assign aw_req = '{
-          id: fw_awid,
-          addr: fw_awaddr,
-          len: fw_awlen,
-          size: fw_awsize,
-          burst: fw_awburst
-      };
-  assign ar_req = '{
-          id: fw_arid,
-          addr: fw_araddr,
-          len: fw_arlen,
-          size: fw_arsize,
-          burst: fw_arburst
-      };
+  assign aw_req = '{id: fw_awid, addr: fw_awaddr, len: fw_awlen, size: fw_awsize, burst: fw_awburst};
+  assign ar_req = '{id: fw_arid, addr: fw_araddr, len: fw_arlen, size: fw_arsize, burst: fw_arburst};
 
   gdv_outbound_lookup u_wr_lookup (
       .clk                      (clk),
@@ -173,8 +161,7 @@ module gdv_outbound
   assign wr_issue_host = HOST_W'(wr_issue.window >> OUT_WIN_W);
   assign rd_issue_host = HOST_W'(rd_issue.window >> OUT_WIN_W);
 
-  assign wr_issue_ready = router_issue_ready &&
-      (!wr_issue.hit || port_issue_aw_ready[wr_issue_host]);
+  assign wr_issue_ready = router_issue_ready && (!wr_issue.hit || port_issue_aw_ready[wr_issue_host]);
   assign issue_router_valid = wr_issue_valid && wr_issue_ready;
   assign issue_router_route = '{hit: wr_issue.hit, host: wr_issue_host, id: wr_issue.id};
 

@@ -209,10 +209,9 @@ module gdv_outbound_lookup
   always_comb begin
     key_conflict = 1'b0;
     for (int e = 0; e < OUT_ID_ENTRIES; e++) begin
-      entry_hit[e] = entry_valid_q[e] && (entry_id_q[e] == issue_q.id);
-      entry_free[e] = !entry_valid_q[e];
-      entry_done[e]  = merge_lookup_done_valid && entry_valid_q[e] &&
-          (entry_id_q[e] == merge_lookup_done_id);
+      entry_hit[e]   = entry_valid_q[e] && (entry_id_q[e] == issue_q.id);
+      entry_free[e]  = !entry_valid_q[e];
+      entry_done[e]  = merge_lookup_done_valid && entry_valid_q[e] && (entry_id_q[e] == merge_lookup_done_id);
       entry_query[e] = entry_valid_q[e] && (entry_id_q[e] == merge_lookup_query_id);
       if (entry_hit[e] && (entry_key_q[e] != issue_key)) begin
         key_conflict = 1'b1;
@@ -242,8 +241,7 @@ module gdv_outbound_lookup
     end else begin
       for (int e = 0; e < OUT_ID_ENTRIES; e++) begin
         logic [OUT_INFLIGHT_W-1:0] count_next;
-        count_next = entry_count_q[e] + OUT_INFLIGHT_W'(entry_inc[e]) -
-            OUT_INFLIGHT_W'(entry_done[e]);
+        count_next = entry_count_q[e] + OUT_INFLIGHT_W'(entry_inc[e]) - OUT_INFLIGHT_W'(entry_done[e]);
         entry_count_q[e] <= count_next;
         entry_valid_q[e] <= (count_next != '0);
         if (entry_inc[e]) begin
@@ -257,8 +255,7 @@ module gdv_outbound_lookup
           entry_key_q[e] <= issue_key;
         end
       end
-      inflight_q <= inflight_q + OUT_INFLIGHT_W'(issue_fire) -
-          OUT_INFLIGHT_W'(merge_lookup_done_valid);
+      inflight_q <= inflight_q + OUT_INFLIGHT_W'(issue_fire) - OUT_INFLIGHT_W'(merge_lookup_done_valid);
     end
   end
 

@@ -482,11 +482,7 @@ module gdv_outbound_port
         b_pop = 1'b1;
       end else begin
         port_merge_b_valid = 1'b1;
-        port_merge_b = '{
-            id: b_head.id[FW_ID_W-1:0],
-            resp: b_head.resp,
-            host_err: b_head.host_err
-        };
+        port_merge_b = '{id: b_head.id[FW_ID_W-1:0], resp: b_head.resp, host_err: b_head.host_err};
         b_pop = merge_port_b_ready;
         wr_done = merge_port_b_ready;
       end
@@ -594,13 +590,7 @@ module gdv_outbound_port
     rd_done = 1'b0;
     if (fake_r_valid_q) begin
       port_merge_r_valid = 1'b1;
-      port_merge_r = '{
-          id: fake_r_id_q,
-          data: '0,
-          resp: RESP_SLVERR,
-          last: (fake_r_left_q == '0),
-          host_err: 1'b0
-      };
+      port_merge_r = '{id: fake_r_id_q, data: '0, resp: RESP_SLVERR, last: (fake_r_left_q == '0), host_err: 1'b0};
     end else if (!r_empty) begin
       port_merge_r_valid = 1'b1;
       r_pop = merge_port_r_ready;

@@ -102,7 +102,7 @@ package gdv_pkg;
   localparam logic [AXI_SIZE_W-1:0] MEM_AXI_SIZE = 3'd6;
 
   typedef enum logic [AXI_RESP_W-1:0] {
-    RESP_OKAY = 2'b00,
+    RESP_OKAY   = 2'b00,
     RESP_EXOKAY = 2'b01,
     RESP_SLVERR = 2'b10,
     RESP_DECERR = 2'b11
@@ -195,11 +195,11 @@ package gdv_pkg;
   } flush_status_e;
 
   typedef enum logic [3:0] {
-    FAULT_NONE = 4'd0,
-    FAULT_MISS = 4'd1,
-    FAULT_PERM = 4'd2,
+    FAULT_NONE  = 4'd0,
+    FAULT_MISS  = 4'd1,
+    FAULT_PERM  = 4'd2,
     FAULT_BURST = 4'd3,
-    FAULT_REG = 4'd4
+    FAULT_REG   = 4'd4
   } fault_cause_e;
 
   // ordered stream from ingress to the ordering point

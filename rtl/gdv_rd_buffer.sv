@@ -72,8 +72,7 @@ module gdv_rd_buffer
     always_comb begin
       bank_read_row[b] = '0;
       for (int h = 0; h < NUM_HOSTS; h++) begin
-        bank_read_row[b] |= {BANK_ROW_W{bank_grant[b][h]}} &
-            return_buffer_rd_row[h][b][RBUF_ROW_W-1:1];
+        bank_read_row[b] |= {BANK_ROW_W{bank_grant[b][h]}} & return_buffer_rd_row[h][b][RBUF_ROW_W-1:1];
       end
     end
 

@@ -129,12 +129,10 @@ module gdv_rd_order
   assign alloc_wait_on = onehot_index(id_match);
 
   // responses for stale or answered slots are dropped
-  assign order_table_alloc_discard = tracker_order_alloc.stale || !host_link_up ||
-                                     stale_q[tracker_order_alloc.slot];
+  assign order_table_alloc_discard = tracker_order_alloc.stale || !host_link_up || stale_q[tracker_order_alloc.slot];
   assign order_table_alloc_seg = seg_valid_q[tracker_order_alloc.slot][0];
   assign trk_record = tracker_order_alloc_valid && !order_table_alloc_discard;
-  assign regs_record = regs_order_rsp_valid && !regs_order_rsp.stale && host_link_up &&
-                       !stale_q[regs_order_rsp.slot];
+  assign regs_record = regs_order_rsp_valid && !regs_order_rsp.stale && host_link_up && !stale_q[regs_order_rsp.slot];
   assign flush_record = flush_order_rsp_valid && !flush_order_rsp.stale && host_link_up &&
                         !stale_q[flush_order_rsp.slot];
 

@@ -361,8 +361,7 @@ module gdv_rd_return
   assign out_half = started_q || head_entry.half_first;
   assign out_row_end = (out_half == head_entry.half_last);
   assign head_free = head_entry.free && out_row_end;
-  assign out_load = head_ready && (!rvalid_q || hin_rready) &&
-      !(head_free && discard_return_free_valid_a2);
+  assign out_load = head_ready && (!rvalid_q || hin_rready) && !(head_free && discard_return_free_valid_a2);
   assign queue_pop = out_load && out_row_end;
   assign pop_free = out_load && head_free;
   assign out_stale = order_return_stale[head_entry.slot] || !host_link_up;

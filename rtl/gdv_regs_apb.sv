@@ -250,8 +250,7 @@ module gdv_regs_apb
   always_comb begin
     write_blocked = 1'b0;
     if (area_q == AREA_WIN) begin
-      write_blocked = win_en_q[area_host_q][area_window_q] ||
-          ingress_regs_win_busy[area_host_q][area_window_q];
+      write_blocked = win_en_q[area_host_q][area_window_q] || ingress_regs_win_busy[area_host_q][area_window_q];
     end else if (area_q == AREA_OUT_WIN) begin
       write_blocked = out_en_q[area_host_q][area_out_window_q];
     end
@@ -301,8 +300,7 @@ module gdv_regs_apb
         FIELD_BASE_HI: win_q[area_host_q][area_window_q].base[IN_PAGE_W-1:20] <= wdata;
         FIELD_SIZE: win_q[area_host_q][area_window_q].size <= wdata[SIZE_W-1:0];
         FIELD_XLAT_LO: win_q[area_host_q][area_window_q].xlat[19:0] <= wdata[31:12];
-        FIELD_XLAT_HI:
-        win_q[area_host_q][area_window_q].xlat[XLAT_PAGE_W-1:20] <= wdata[XLAT_PAGE_W-21:0];
+        FIELD_XLAT_HI: win_q[area_host_q][area_window_q].xlat[XLAT_PAGE_W-1:20] <= wdata[XLAT_PAGE_W-21:0];
         default: begin
           win_q[area_host_q][area_window_q].rd         <= wdata[0];
           win_q[area_host_q][area_window_q].wr         <= wdata[1];
@@ -357,8 +355,7 @@ module gdv_regs_apb
     end else if (write_out_win) begin
       case (field_q)
         FIELD_BASE_LO: out_q[area_host_q][area_out_window_q].base[19:0] <= wdata[31:12];
-        FIELD_BASE_HI:
-        out_q[area_host_q][area_out_window_q].base[OUT_PAGE_W-1:20] <= wdata[OUT_PAGE_W-21:0];
+        FIELD_BASE_HI: out_q[area_host_q][area_out_window_q].base[OUT_PAGE_W-1:20] <= wdata[OUT_PAGE_W-21:0];
         FIELD_SIZE: out_q[area_host_q][area_out_window_q].mask <= size_mask;
         FIELD_XLAT_LO: out_q[area_host_q][area_out_window_q].xlat[19:0] <= wdata[31:12];
         default: out_q[area_host_q][area_out_window_q].xlat[IN_PAGE_W-1:20] <= wdata;

@@ -215,9 +215,8 @@ module gdv_regs_host
       fault_ovf_q      <= 1'b0;
       fault_nonempty_q <= 1'b0;
     end else begin
-      mem_err_q <= tracker_regs_mem_err || (mem_err_q && !(write_mem_err && head_wdata[0]));
-      fault_ovf_q      <= ingress_regs_fault_drop ||
-          (fault_ovf_q && !(write_fault_ovf && head_wdata[0]));
+      mem_err_q        <= tracker_regs_mem_err || (mem_err_q && !(write_mem_err && head_wdata[0]));
+      fault_ovf_q      <= ingress_regs_fault_drop || (fault_ovf_q && !(write_fault_ovf && head_wdata[0]));
       fault_nonempty_q <= (ingress_regs_fault_count != '0);
     end
   end

@@ -139,8 +139,7 @@ module gdv_resp_route
   // the count moves one stage late, to keep the tracker decode off the input ports, so a beat
   // right behind one of the same tracker takes its row from a1
   assign arrive_row_next_a1 = arrive_last_a1 ? '0 : arrive_row_a1[ROW_IN_TRK_W-1:0] + 1'b1;
-  assign r_row = (arrive_valid_a1 && (arrive_tracker_a1 == r_tracker)) ? arrive_row_next_a1 :
-                 row_count_q[r_tracker];
+  assign r_row = (arrive_valid_a1 && (arrive_tracker_a1 == r_tracker)) ? arrive_row_next_a1 : row_count_q[r_tracker];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,10 +197,8 @@ module gdv_resp_route
   end
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_arrive
-    assign arrive_host_valid_a2[h] = arrive_valid_a2 && !arrive_discard_a2 &&
-                                     (arrive_host_a2 == HOST_W'(h));
-    assign discard_return_free_valid_a2[h] = arrive_valid_a2 && arrive_discard_a2 &&
-                                             (arrive_host_a2 == HOST_W'(h));
+    assign arrive_host_valid_a2[h] = arrive_valid_a2 && !arrive_discard_a2 && (arrive_host_a2 == HOST_W'(h));
+    assign discard_return_free_valid_a2[h] = arrive_valid_a2 && arrive_discard_a2 && (arrive_host_a2 == HOST_W'(h));
   end
 
   // tracker table
@@ -210,8 +207,7 @@ module gdv_resp_route
       table_discard_q <= '0;
     end else begin
       if (tracker_route_rd_alloc_valid) begin
-        table_discard_q[tracker_route_rd_alloc.tracker] <=
-            order_table_alloc_discard[tracker_route_rd_alloc.host];
+        table_discard_q[tracker_route_rd_alloc.tracker] <= order_table_alloc_discard[tracker_route_rd_alloc.host];
       end
       for (int h = 0; h < NUM_HOSTS; h++) begin
         if (return_table_discard_valid[h]) begin
@@ -245,8 +241,7 @@ module gdv_resp_route
   );
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-    assign tracker_order_alloc_valid[h] = tracker_route_rd_alloc_valid &&
-                                          (tracker_route_rd_alloc.host == HOST_W'(h));
+    assign tracker_order_alloc_valid[h] = tracker_route_rd_alloc_valid && (tracker_route_rd_alloc.host == HOST_W'(h));
 
     gdv_rd_order u_order (
         .clk                      (clk),

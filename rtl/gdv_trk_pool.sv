@@ -170,8 +170,7 @@ module gdv_trk_pool
         below_reserve_q[h] <= 1'b1;
         above_reserve_q[h] <= 1'b0;
       end else begin
-        {below_cap_q[h], below_reserve_q[h], above_reserve_q[h]} <= claim_valid[h] ? flags_claim
-                                                                                    : flags_idle;
+        {below_cap_q[h], below_reserve_q[h], above_reserve_q[h]} <= claim_valid[h] ? flags_claim : flags_idle;
       end
     end
 

@@ -212,8 +212,7 @@ module gdv_wbuf
           ring_alloc_ptr_q[h] <= ring_alloc_next[h];
         end
         if (row_grant[h] || read_hit[h] || (ring_release[h] != '0)) begin
-          ring_used_q[h] <= ring_used_q[h] + RING_COUNT_W'(row_grant[h])
-                          - RING_COUNT_W'(read_hit[h]) - ring_release[h];
+          ring_used_q[h] <= ring_used_q[h] + RING_COUNT_W'(row_grant[h]) - RING_COUNT_W'(read_hit[h]) - ring_release[h];
         end
         if (issue_hit[h] || read_hit[h]) begin
           ring_unread_q[h] <= ring_unread_q[h]
@@ -261,11 +260,7 @@ module gdv_wbuf
     wq_push_entry = '0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
       if (issue_hit[h]) begin
-        wq_push_entry = '{
-            host: HOST_W'(h),
-            base: ring_alloc_ptr_q[h],
-            rows: sched_wbuf_head_rows[h]
-        };
+        wq_push_entry = '{host: HOST_W'(h), base: ring_alloc_ptr_q[h], rows: sched_wbuf_head_rows[h]};
       end
     end
   end

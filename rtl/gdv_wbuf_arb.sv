@@ -71,8 +71,7 @@ module gdv_wbuf_arb #(
           end
         end
         if (j != h && candidate_fill[j]) begin
-          if ((credit_fill[j] > credit_fill[h])
-              || ((credit_fill[j] == credit_fill[h]) && (j < h))) begin
+          if ((credit_fill[j] > credit_fill[h]) || ((credit_fill[j] == credit_fill[h]) && (j < h))) begin
             grant_fill[h] = 1'b0;
           end
         end

@@ -138,8 +138,7 @@ module gdv_wr_tracker
                              && epoch_full[h][ingress_tracker_seg[h].group]);
         end
         SEG_READ: begin
-          s1_eligible[h] = rd_can_alloc[h] && !sched_tracker_ar_afull[h] && !held_block[h]
-                        && !release_any;
+          s1_eligible[h] = rd_can_alloc[h] && !sched_tracker_ar_afull[h] && !held_block[h] && !release_any;
         end
         SEG_FLUSH, SEG_SYNC: begin
           s1_eligible[h] = !epoch_full[h][ingress_tracker_seg[h].group];

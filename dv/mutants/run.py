@@ -131,13 +131,15 @@ def mutate(tree, row):
         return False
     with open(path) as handle:
         lines = handle.read().split("\n")
-    places = [index for index, line in enumerate(lines) if line.strip() == row["Old"]]
+    # whitespace is compared collapsed, so that a reformatted or joined line still matches its row
+    old, new = " ".join(row["Old"].split()), " ".join(row["New"].split())
+    places = [index for index, line in enumerate(lines) if old in " ".join(line.split())]
     if not places:
         return False
     hint = int(row["Line"]) - 1
     index = min(places, key=lambda place: abs(place - hint))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["New"]
+    lines[index] = indent + " ".join(lines[index].split()).replace(old, new, 1)
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     return True
