@@ -24,4 +24,9 @@ struct TestEntry {
 
 const std::vector<TestEntry>& all_tests();
 
+// tables of the other test files, joined by all_tests()
+const std::vector<TestEntry>& register_tests();
+const std::vector<TestEntry>& limit_tests();
+const std::vector<TestEntry>& directed_tests();
+
 }  // namespace gdv
