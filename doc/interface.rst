@@ -1017,7 +1017,9 @@ Where requests meet
    * - GRP_ERR set by a memory B error and cleared in one cycle
      - Set wins, and the error counts as arriving after the clear.
    * - One scratchpad written by several sources in one cycle
-     - The writes are applied in the order host 0, 1, 2, 3, APB, so the last one wins.
+     - The writes are applied in the order host 0, 1, 2, 3, APB, so the last one wins. The cycle is the one in which
+       each write reaches the register file. Host register operations pass the ordering point one per cycle, so writes
+       that several hosts issue in one cycle reach it in the ordering point's order, not together.
    * - Window enable changed while requests are looked up
      - A request sees the enable as it stood in the cycle its lookup ended, which is later than usual while the host's
        stream is full.
@@ -1097,6 +1099,10 @@ Limits
    * - Pending flushes
      - At most four per group. A fifth flush, or a write to that group, waits at the ordering point until the oldest
        completes, and the host's later requests wait behind it. Other hosts continue.
+   * - Register queue
+     - Four register operations per host wait in the register queue behind a peer-visible write. A further register
+       operation of that host waits at the ordering point until the oldest is applied, and the host's later requests
+       wait behind it. Other hosts continue.
    * - Write trackers
      - Each write segment holds a tracker from the ordering point to its memory B. A host is always granted 16 and
        never holds more than 128. A host at its limit waits, and other hosts continue.

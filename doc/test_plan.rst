@@ -221,6 +221,86 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
        values of the software header ``gdv_ntb_regs.h`` (write-only registers read 0, FLUSH_SYNC is not read). Host 1
        then writes group, MSI-X and doorbell registers and a scratchpad, and after a link-down its register file
        reads its reset values again while the scratchpad keeps its value.
+   * - trackers_at_limits
+     - Host 0 writes 160 blocks of 256 bytes with its memory B held while hosts 1 to 3 write 64 blocks each. Host 0
+       holds exactly 128 writes at memory and the other hosts finish. With every B held, host 1 alone stops at 96,
+       which leaves the reserves of hosts 2 and 3 free, and once they write, every host holds at least 16 and all 256
+       trackers are in use. Host 1 then drains while host 0 stays at 128. With memory read data delayed by 8,000
+       cycles, 256-byte reads at offset 0xC0 (two segments each) take 64 read trackers for host 0, at most 48 for
+       host 1 and at least 8 each for hosts 2 and 3, 128 in all. Every request completes and every flush succeeds.
+   * - held_reads_full
+     - Every host writes 16 blocks with all memory B held, then reads 40 of their lines with one ID and 8 other lines
+       with a second ID, more held reads than there are read trackers. No memory read leaves while the B are held,
+       and the 32 further reads wait. After the release every read returns the new data, those with one ID in order.
+   * - counters_max
+     - Host 0 writes one 64-byte line 144 times into one epoch of group 0 with every B held, then reads the line and
+       flushes. Exactly 128 writes reach memory. Host 1 then writes one line of group 3 120 times, reads it and
+       issues FLUSH_SYNC, holding at most 96 trackers. Nothing completes before the release, and afterwards the reads
+       return the last data and both flushes succeed. The same follows with 136 writes of one 256-byte block into
+       group 1, closed by FLUSH_SYNC, and a read of each line. Lone reads of the lines then complete within 2,000
+       cycles, so no line count is left over.
+   * - sequence_wrap
+     - Group 1 of host 0, with GRP_COALESCE 48 and its vector masked, gets 65,538 flushes, so its 16-bit sequence
+       wraps once. Writes are placed every 4,096 flushes and around the wrap, where FLUSH_SYNC takes sequences 0xFFFF
+       and 0x0001. Every record carries success and the tag and sequence of the last flush of its batch, in order
+       across the wrap, each FLUSH_SYNC returns its own sequence, and GRP_SEQ ends at 2 and 2. The scoreboard
+       numbers flushes without a wrap, so it is kept out of exactly 65,536 of them and the test checks their records
+       itself. The reference model checks all of them.
+   * - window_disable_midburst
+     - Host 2 reads 256 bytes through window 3 with RREADY mostly low, and writes 256 bytes through it with slow W
+       beats and its memory B held. WIN_CLR_EN is written once at least two W beats and one R beat have passed. Both
+       bursts complete with OKAY and the old translation, WIN_BUSY reads set while the B is held, and a write and a
+       read after WIN_CLR_EN are refused with fault records of cause 1. After the release WIN_BUSY clears, the data is
+       at the old translation, and after WIN_SET_EN the window works again.
+   * - fifth_flush
+     - Host 0 has four flushes of group 1 pending: flush 1 behind held write W1, flush 2 behind held write W2 that
+       fails, an empty flush 3 and flush 4 behind one more write. A fifth FLUSH_REQ follows, then a write to group 2,
+       a SPAD read and a memory read. Hosts 1 to 3 complete 150 random requests each meanwhile, while nothing behind
+       the fifth flush completes or reaches memory. Releasing W1 completes flush 1 with success and lets the later
+       requests go. Releasing W2 completes flushes 2 to 5 in order with error, and after a GRP_ERR clear flush 6
+       succeeds.
+   * - link_down_each
+     - All hosts stream persistent writes and reads. The link of each host in turn falls alone in the middle of a
+       write burst, and the host waits until everything it had in flight is answered. In the cycle after the rise
+       cycle it presents a HOST_INFO read and a write, which complete normally. The cut burst gets SLVERR and counts
+       as dropped, the register file is at its reset values and the windows are kept. Once the memory writes of the
+       host have drained, its first flush after a GRP_ERR clear reports error and the next one succeeds, while the
+       other hosts keep streaming.
+   * - spad_same_cycle
+     - All four hosts write SPAD[3] in one cycle on idle ports while an APB write to it is swept from 8 cycles before
+       to 24 cycles after them. The ordering point takes the host writes one per cycle, so SPAD[3] ends with the
+       value of one host until the APB write lands with or after the last of them, and with the APB value from then
+       on, with a single switch. The landing of a free host write, and of one queued behind a memory write with its B
+       held and 0, 1 or 2 scratchpad writes, is then measured against APB. Three hosts held that way and released in
+       consecutive cycles, and a fourth issued freely, land in one cycle together with APB (five sources), in three
+       assignments of the roles. Every host and APB must read the value of the last write to land, with host 0, 1,
+       2, 3 and APB applied in that order within one cycle, and five scratchpads written in that cycle each keep
+       their own value.
+   * - doorbell_set_clear
+     - The same landing measurement lines up a DB_SET of host 2 to host 1 and a DB_CLR of host 1 on the same bits,
+       a held DB_SET against a free DB_CLR and a held DB_CLR against a free DB_SET, each swept over nine offsets
+       around the cycle in which both land. DB must read set when the set lands in the same cycle as the clear or
+       later. With the bits unmasked in DB_MASK every step sends exactly one doorbell message. With them masked none
+       is sent, and DB_MASK_CLR then sends one only if DB reads set. Three peers ring host 1 in the cycle in which it
+       clears every bit, and all their bits stay set. With the doorbell vector masked, the message waits as
+       MSIX_PBA bit 4 and is sent at the unmask.
+   * - reg_queue_full
+     - Host 0 has four writes with their memory B held, then four peer-visible writes (SPAD[0] twice, DB_SET to hosts
+       1 and 2) that fill its register queue. Its later writes and reads, a flush of an idle group, and the traffic
+       and scratchpad writes of hosts 1 to 3 complete while the Bs are held, and none of the queued writes is
+       visible. A fifth register write then waits at the ordering point with the queue full, and a write, a read and
+       a register read of host 0 behind it wait too, while the other hosts complete writes and register reads. After
+       the release APB sees SPAD[0] take its values in issue order, a host that sees its doorbell then reads the
+       SPAD[0] value written before that DB_SET, the register read returns the last SPAD[0] value, the requests
+       behind the fifth write complete, and no write lands a second time after DB_CLR and an APB overwrite.
+   * - barrier_hold
+     - Host 2 fills its cap of 128 write trackers with 64-byte writes whose memory B is held, then writes SPAD[4],
+       DB_SET to host 3 and SPAD[4] again, with one more write waiting for a tracker. Exactly 128 writes reach memory
+       and no register write is visible for 20,000 cycles. After the release the register writes land in order, host
+       3 sees its doorbell only after the last held B, and exactly one doorbell message is sent. Two more rounds hold
+       128 writes with a SPAD write and a DB_SET behind them and take the link of host 2 down for 40 cycles, with
+       the Bs released during the link-down and after it. The stale register writes never take effect, and a SPAD
+       write of the new driver does.
 
 .. list-table:: Random tests
    :header-rows: 1
@@ -269,6 +349,18 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
      - All hosts read back-to-back 256-byte bursts with up to 48 reads in flight each, RREADY always high, over 50,000
        cycles.
      - Memory R utilization reported, no target
+   * - perf_reads_two
+     - As perf_reads with hosts 0 and 1 only.
+     - Memory R utilization reported, no target
+   * - perf_read_held
+     - Every host issues a request with probability 1/8 a cycle, at most 16 outstanding, on 32 blocks of 256 bytes:
+       a 128-byte write half of the time, unless a read of the block is in flight, and otherwise a 64-byte read.
+       The share is taken over 20,000 cycles after 3,000 cycles of warm-up. A read counts as held when one of its
+       memory ARs leaves more than 16 cycles after its AR handshake and at most 8 cycles after the memory B of a
+       write of its host that was in flight at that handshake. At a higher write load more reads are delayed for
+       other reasons, and a retire close to their AR would count them too. A memory AR that leaves before the memory
+       B of an earlier overlapping write of its host fails the test.
+     - Share of reads held, the share held behind an overlapping write, and the memory W load reported, no target
 
 Cover points
 ------------

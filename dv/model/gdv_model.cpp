@@ -149,14 +149,23 @@ void ReferenceModel::link_fall(int host, uint64_t cycle) {
 
   // register writes that may not have landed yet
   auto discard = [&](Cell& cell) {
+    bool marked = false;
     for (CellEvent& event : cell.events) {
-      if (event.host == host && refine(event).hi >= cycle) event.optional = true;
+      if (event.host == host && refine(event).hi >= cycle) {
+        event.optional = true;
+        marked = true;
+      }
     }
+    return marked;
   };
   for (Cell& cell : spad_) discard(cell);
   for (int other = 0; other < kHosts; ++other) {
     if (other == host) continue;
-    for (Cell& cell : hosts_[other].db) discard(cell);
+    bool marked = false;
+    for (Cell& cell : hosts_[other].db) marked |= discard(cell);
+
+    // a discarded DB_SET may have been the only event behind a pending doorbell message
+    if (marked) hosts_[other].obligations[kVectorDoorbell].definite = false;
   }
 
   // records, messages and firmware bursts not yet issued are dropped
