@@ -74,14 +74,14 @@ plan added the cases marked R2. Each case that held is listed with the fix taken
        host for two, so two reading hosts reach only two thirds of the memory read rate.
      - medium
      - Banks are selected by row bit 0, so the rows of a burst alternate, and each host port reads two rows ahead.
-     - ``perf_reads`` (four hosts; the two-host case is open)
+     - ``perf_reads``, ``perf_reads_two``
    * - 10
      - The line table needs two updates per bank per cycle, which no macro offers, and a held read blocked its host's
        writes and flushes.
      - medium
      - The counters are flops, partitioned per host. A held read leaves the stream for a held-read queue and is
        released by the retire sequence.
-     - ``perf_isolation``, ``random_mixed``, ``held_read_trackers`` (the share of reads held is not reported yet)
+     - ``perf_isolation``, ``random_mixed``, ``held_read_trackers``, ``held_reads_full``, ``perf_read_held``
    * - 11
      - A two-segment request needs two tracker-state writes, and the RAM has one write port.
      - low
@@ -120,4 +120,4 @@ plan added the cases marked R2. Each case that held is listed with the fix taken
      - high
      - Every operation of the host held in the bridge is marked stale at the link fall. Stale flushes complete
        silently and stale register operations have no effect.
-     - ``link_stale_ops`` (listed as a known issue)
+     - ``link_stale_ops``, ``link_down_each``

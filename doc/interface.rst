@@ -1099,6 +1099,10 @@ Limits
    * - Pending flushes
      - At most four per group. A fifth flush, or a write to that group, waits at the ordering point until the oldest
        completes, and the host's later requests wait behind it. Other hosts continue.
+   * - Held reads
+     - Four reads per host wait in the held-read queue for earlier writes of the host to their lines. While the queue
+       is full, the host's next read waits at the ordering point, and the host's later requests wait behind it. Other
+       hosts continue.
    * - Register queue
      - Four register operations per host wait in the register queue behind a peer-visible write. A further register
        operation of that host waits at the ordering point until the oldest is applied, and the host's later requests
