@@ -19,16 +19,24 @@ module gdv_drr #(
   localparam int unsigned DEFICIT_SLACK = (1 << COST_W) - 1;
 
   logic [N-1:0][DEFICIT_W-1:0] deficit_q;
+  logic [N-1:0][DEFICIT_W-1:0] deficit_sum_q;
   logic [N-1:0][DEFICIT_W-1:0] deficit_limit_q;
-  logic [N-1:0][ WEIGHT_W-1:0] quantum_q;
   logic [N-1:0][ WEIGHT_W-1:0] quantum;
-  logic [N-1:0][DEFICIT_W-1:0] deficit_sum;
   logic [N-1:0][DEFICIT_W-1:0] deficit_fill;
-  logic [N-1:0][DEFICIT_W-1:0] deficit_now;
-  logic [N-1:0][DEFICIT_W-1:0] deficit_paid;
+  logic [N-1:0][DEFICIT_W-1:0] paid_now;
+  logic [N-1:0][DEFICIT_W-1:0] paid_fill;
+  logic [N-1:0][DEFICIT_W-1:0] sum_keep;
+  logic [N-1:0][DEFICIT_W-1:0] sum_fill;
+  logic [N-1:0][DEFICIT_W-1:0] sum_paid_now;
+  logic [N-1:0][DEFICIT_W-1:0] sum_paid_fill;
+  logic [N-1:0]                select_keep;
+  logic [N-1:0]                select_fill;
+  logic [N-1:0]                select_paid_now;
+  logic [N-1:0]                select_paid_fill;
+  logic [N-1:0][DEFICIT_W-1:0] deficit_next;
+  logic [N-1:0][DEFICIT_W-1:0] sum_next;
   logic [N-1:0]                pay_now;
   logic [N-1:0]                pay_fill;
-  logic [N-1:0]                refill_host;
   logic [N-1:0]                send_now;
   logic [N-1:0]                send_fill;
   logic [N-1:0]                grant_now;
@@ -38,8 +46,8 @@ module gdv_drr #(
   logic                        refill_round;
   logic                        refill;
 
-  // The quantum and limit are registered, so a weight write takes effect one cycle late. The
-  // weights change only on register writes and would otherwise start every arbitration path.
+  // The limit and the refilled sum are registered, so a weight write takes effect one cycle late.
+  // The weights change only on register writes and would otherwise start every arbitration path.
   always_comb begin
     for (int h = 0; h < N; h++) begin
       quantum[h] = (weight[h] == '0) ? WEIGHT_W'(1) : weight[h];
@@ -48,23 +56,21 @@ module gdv_drr #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quantum_q       <= {N{WEIGHT_W'(1)}};
       deficit_limit_q <= {N{DEFICIT_W'(2 + DEFICIT_SLACK)}};
     end else begin
       for (int h = 0; h < N; h++) begin
-        quantum_q[h]       <= quantum[h];
         deficit_limit_q[h] <= DEFICIT_W'({quantum[h], 1'b0}) + DEFICIT_W'(DEFICIT_SLACK);
       end
     end
   end
 
-  // payment checks, with and without a refill
+  // Payment checks, with and without a refill. The refilled deficit before the limit is kept in
+  // a register of its own, so no adder sits ahead of the compares.
   always_comb begin
     for (int h = 0; h < N; h++) begin
-      deficit_sum[h]  = deficit_q[h] + DEFICIT_W'(quantum_q[h]);
-      deficit_fill[h] = (deficit_sum[h] > deficit_limit_q[h]) ? deficit_limit_q[h] : deficit_sum[h];
+      deficit_fill[h] = (deficit_sum_q[h] > deficit_limit_q[h]) ? deficit_limit_q[h] : deficit_sum_q[h];
       pay_now[h]      = deficit_q[h] >= DEFICIT_W'(cost[h]);
-      pay_fill[h]     = (deficit_sum[h] >= DEFICIT_W'(cost[h])) && (deficit_limit_q[h] >= DEFICIT_W'(cost[h]));
+      pay_fill[h]     = (deficit_sum_q[h] >= DEFICIT_W'(cost[h])) && (deficit_limit_q[h] >= DEFICIT_W'(cost[h]));
       send_now[h]     = ready[h] && pay_now[h];
     end
   end
@@ -76,10 +82,19 @@ module gdv_drr #(
 
   always_comb begin
     for (int h = 0; h < N; h++) begin
-      refill_host[h]  = refill_round && backlog[h];
-      deficit_now[h]  = refill_host[h] ? deficit_fill[h] : deficit_q[h];
-      deficit_paid[h] = deficit_now[h] - DEFICIT_W'(cost[h]);
-      send_fill[h]    = ready[h] && backlog[h] && pay_fill[h];
+      paid_now[h]  = deficit_q[h] - DEFICIT_W'(cost[h]);
+      paid_fill[h] = deficit_fill[h] - DEFICIT_W'(cost[h]);
+      send_fill[h] = ready[h] && backlog[h] && pay_fill[h];
+    end
+  end
+
+  // next deficit plus the next quantum, for each way the deficit can move
+  always_comb begin
+    for (int h = 0; h < N; h++) begin
+      sum_keep[h]      = deficit_q[h] + DEFICIT_W'(quantum[h]);
+      sum_fill[h]      = deficit_fill[h] + DEFICIT_W'(quantum[h]);
+      sum_paid_now[h]  = paid_now[h] + DEFICIT_W'(quantum[h]);
+      sum_paid_fill[h] = paid_fill[h] + DEFICIT_W'(quantum[h]);
     end
   end
 
@@ -106,20 +121,35 @@ module gdv_drr #(
     end
   end
 
-  // deficits, cleared while the host is idle
+  // Deficits, cleared while the host is idle. The grant and the refill pick a finished value
+  // through AND-OR selects, which keeps synthesis from sharing one adder behind them.
+  always_comb begin
+    for (int h = 0; h < N; h++) begin
+      select_paid_fill[h] = backlog[h] && grant[h] && refill_round;
+      select_paid_now[h] = backlog[h] && grant[h] && !refill_round;
+      select_fill[h] = backlog[h] && !grant[h] && refill;
+      select_keep[h] = backlog[h] && !grant[h] && !refill;
+
+      deficit_next[h] = ({DEFICIT_W{select_paid_fill[h]}} & paid_fill[h])
+                      | ({DEFICIT_W{select_paid_now[h]}} & paid_now[h])
+                      | ({DEFICIT_W{select_fill[h]}} & deficit_fill[h])
+                      | ({DEFICIT_W{select_keep[h]}} & deficit_q[h]);
+
+      sum_next[h] = ({DEFICIT_W{!backlog[h]}} & DEFICIT_W'(quantum[h]))
+                  | ({DEFICIT_W{select_paid_fill[h]}} & sum_paid_fill[h])
+                  | ({DEFICIT_W{select_paid_now[h]}} & sum_paid_now[h])
+                  | ({DEFICIT_W{select_fill[h]}} & sum_fill[h])
+                  | ({DEFICIT_W{select_keep[h]}} & sum_keep[h]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      deficit_q <= '0;
+      deficit_q     <= '0;
+      deficit_sum_q <= {N{DEFICIT_W'(1)}};
     end else begin
-      for (int h = 0; h < N; h++) begin
-        if (!backlog[h]) begin
-          deficit_q[h] <= '0;
-        end else if (grant[h]) begin
-          deficit_q[h] <= deficit_paid[h];
-        end else if (refill) begin
-          deficit_q[h] <= deficit_fill[h];
-        end
-      end
+      deficit_q     <= deficit_next;
+      deficit_sum_q <= sum_next;
     end
   end
 

@@ -41,8 +41,7 @@ module gdv_flush
   logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                  ring_sync_grant;
   logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                  ring_head_err;
   logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                  ring_complete;
-  logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                  ring_complete_sync;
-  logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                  ring_complete_stale;
+  logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                  ring_complete_join;
   logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0][FLUSH_TAG_W-1:0] ring_complete_tag;
   logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0][FLUSH_SEQ_W-1:0] ring_complete_seq;
   logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0][  RD_SLOT_W-1:0] ring_complete_rd_slot;
@@ -153,8 +152,7 @@ module gdv_flush
           .head_sync_ready (ring_sync_ready[h][g]),
           .head_err        (ring_head_err[h][g]),
           .complete        (ring_complete[h][g]),
-          .complete_sync   (ring_complete_sync[h][g]),
-          .complete_stale  (ring_complete_stale[h][g]),
+          .complete_join   (ring_complete_join[h][g]),
           .complete_tag    (ring_complete_tag[h][g]),
           .complete_seq    (ring_complete_seq[h][g]),
           .complete_rd_slot(ring_complete_rd_slot[h][g]),
@@ -163,7 +161,7 @@ module gdv_flush
           .seq_done        (ring_seq_done[h][g])
       );
 
-      assign batch_join[h][g] = ring_complete[h][g] && !ring_complete_sync[h][g] && !ring_complete_stale[h][g];
+      assign batch_join[h][g] = ring_complete_join[h][g];
 
       gdv_flush_batch u_batch (
           .clk         (clk),

@@ -33,16 +33,20 @@ module gdv_flush_batch
   logic                    err_change;
   logic                    record_room;
   logic                    timer_zero;
+  logic   [COALESCE_W-1:0] timer_load;
+  logic   [COALESCE_W-1:0] timer_idle;
+  logic                    idle_expired;
+  logic                    idle_close;
   logic                    join_start;
   logic                    join_expired;
-  logic                    join_close_new;
-  logic                    idle_close_new;
-  logic                    close_new;
-  logic                    record_set;
+  logic                    join_close;
+  logic                    join_held;
+  logic                    join_record;
+  logic   [COALESCE_W-1:0] timer_join;
+  logic                    open_d;
   logic                    held_d;
-  logic                    timer_start;
-  logic                    timer_count;
-  logic   [COALESCE_W-1:0] timer_load;
+  logic                    record_set;
+  logic   [COALESCE_W-1:0] timer_d;
   batch_t                  join_batch;
   batch_t                  record_d;
 
@@ -55,22 +59,26 @@ module gdv_flush_batch
   assign record_room = !record_valid_q || take;
   assign timer_zero = (timer_q == '0);
   assign timer_load = (coalesce == '0) ? '0 : coalesce - 1'b1;
+  assign timer_idle = (open_q && !timer_zero) ? timer_q - 1'b1 : timer_q;
   assign join_batch = '{tag: join_tag, seq: join_seq, err: head_err};
 
-  // close with and without a join, as the join arrives late
+  // Both outcomes are formed ahead of the join, which arrives late from the ring head and only
+  // selects between them.
+  assign idle_expired = open_q && timer_zero;
+  assign idle_close = idle_expired && record_room;
+
   assign join_start = !open_q || err_change;
   assign join_expired = join_start ? (coalesce == '0) : timer_zero;
-  assign join_close_new = join_expired && record_room && !err_change;
-  assign idle_close_new = open_q && timer_zero && record_room;
+  assign join_close = join_expired && record_room && !err_change;
+  assign join_held = join_expired && !(record_room && !err_change);
+  assign join_record = err_change || join_close;
+  assign timer_join = join_start ? timer_load : timer_idle;
 
-  assign close_new = join_valid ? join_close_new : idle_close_new;
-  assign record_set = join_valid ? (err_change || join_close_new) : idle_close_new;
-  assign held_d = join_valid ? (join_expired && !(record_room && !err_change)) : (open_q && timer_zero && !record_room);
+  assign open_d = join_valid ? !join_close : (open_q && !idle_close);
+  assign held_d = join_valid ? join_held : (idle_expired && !record_room);
+  assign record_set = join_valid ? join_record : idle_close;
+  assign timer_d = join_valid ? timer_join : timer_idle;
   assign record_d = (join_valid && !err_change) ? join_batch : batch_q;
-
-  // timer
-  assign timer_start = join_valid && join_start;
-  assign timer_count = open_q && !timer_zero;
 
   // open batch
   always_ff @(posedge clk or negedge rst_n) begin
@@ -82,13 +90,9 @@ module gdv_flush_batch
       open_q <= 1'b0;
       held_q <= 1'b0;
     end else begin
-      open_q <= (open_q || join_valid) && !close_new;
-      held_q <= held_d;
-      if (timer_start) begin
-        timer_q <= timer_load;
-      end else if (timer_count) begin
-        timer_q <= timer_q - 1'b1;
-      end
+      open_q  <= open_d;
+      held_q  <= held_d;
+      timer_q <= timer_d;
     end
   end
 

@@ -19,8 +19,7 @@ module gdv_flush_ring
     output logic                   head_sync_ready,
     output logic                   head_err,
     output logic                   complete,
-    output logic                   complete_sync,
-    output logic                   complete_stale,
+    output logic                   complete_join,
     output logic [FLUSH_TAG_W-1:0] complete_tag,
     output logic [FLUSH_SEQ_W-1:0] complete_seq,
     output logic [  RD_SLOT_W-1:0] complete_rd_slot,
@@ -42,21 +41,29 @@ module gdv_flush_ring
   logic        [FLUSH_SEQ_W-1:0] seq_next_q;
   logic        [FLUSH_SEQ_W-1:0] seq_done_q;
 
+  logic                          head_ready_q;
+  logic                          head_stale_q;
+  logic                          head_epoch_err_q;
+  ring_entry_t                   head_entry_q;
+  logic        [FLUSH_SEQ_W-1:0] head_seq_q;
+
   logic                          grp_err_q;
   logic                          clear_pending_q;
   logic        [FLUSH_SEQ_W-1:0] clear_seq_q;
   logic                          err_after_clear_q;
   logic                          clear_at_head_q;
 
-  ring_entry_t                   head_entry;
-  logic                          head_valid;
-  logic                          head_ready;
   logic                          head_stale;
   logic                          head_needs_port;
   logic                          head_needs_batch;
   logic        [FLUSH_SEQ_W-1:0] head_seq;
   logic                          clear_at_head;
   logic                          ring_empty;
+  logic        [    EPOCH_W-1:0] head_after;
+  logic                          ready_at_head;
+  logic                          ready_at_after;
+  logic                          stale_at_head;
+  logic                          stale_at_after;
 
   logic                          clear_apply;
   logic                          grp_err_applied;
@@ -75,29 +82,54 @@ module gdv_flush_ring
   logic                          new_after_head;
   logic                          clear_at_head_d;
 
+  // Head state for the next cycle, taken from the flops of both possible heads so that complete
+  // only selects. A flush therefore completes one cycle after its epoch goes idle. Busy and the
+  // epoch error settle together, so the registered error is the one seen at completion.
+  assign head_after     = head_q + 1'b1;
+  assign ready_at_head  = valid_q[head_q] && !epoch_busy[head_q];
+  assign ready_at_after = valid_q[head_after] && !epoch_busy[head_after];
+  assign stale_at_head  = stale_q[head_q] || !link_up;
+  assign stale_at_after = stale_q[head_after] || !link_up;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_ready_q     <= 1'b0;
+      head_stale_q     <= 1'b0;
+      head_epoch_err_q <= 1'b0;
+      head_seq_q       <= FLUSH_SEQ_W'(1);
+    end else begin
+      head_ready_q     <= complete ? ready_at_after : ready_at_head;
+      head_stale_q     <= complete ? stale_at_after : stale_at_head;
+      head_epoch_err_q <= complete ? epoch_err[head_after] : epoch_err[head_q];
+      head_seq_q       <= complete ? head_seq_after : head_seq;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    head_entry_q <= complete ? entry_q[head_after] : entry_q[head_q];
+  end
+
   // ring head
-  assign head_entry       = entry_q[head_q];
-  assign head_valid       = valid_q[head_q];
   assign head_seq         = seq_done_q + 1'b1;
-  assign head_stale       = stale_q[head_q] || !link_up;
-  assign head_ready       = head_valid && !epoch_busy[head_q];
-  assign head_needs_port  = head_entry.sync && !head_stale;
-  assign head_needs_batch = !head_entry.sync && !head_stale;
+  // The stale mark lags the link by a cycle. A flush completed in the first cycle of a link-down
+  // still gets no record or answer, because the batch and the response port drop it then.
+  assign head_stale       = head_stale_q;
+  assign head_needs_port  = head_entry_q.sync && !head_stale;
+  assign head_needs_batch = !head_entry_q.sync && !head_stale;
   assign ring_empty       = (valid_q == '0);
 
   // a clear recorded with this sequence is applied just before it completes.
   // the match is registered because head_err feeds the batch close logic.
   assign clear_at_head    = clear_at_head_q;
-  assign head_err         = epoch_err[head_q] || (clear_at_head ? err_after_clear_q : grp_err_q);
+  assign head_err         = head_epoch_err_q || (clear_at_head ? err_after_clear_q : grp_err_q);
 
-  assign head_sync_ready  = head_ready && head_needs_port;
-  assign complete         = head_ready && (!head_needs_port || sync_grant) && !(head_needs_batch && batch_stall);
+  assign head_sync_ready  = head_ready_q && head_needs_port;
+  assign complete_join    = head_ready_q && head_needs_batch && !batch_stall;
+  assign complete         = head_ready_q && (!head_needs_port || sync_grant) && !(head_needs_batch && batch_stall);
 
-  assign complete_sync    = head_entry.sync;
-  assign complete_stale   = head_stale;
-  assign complete_tag     = head_entry.tag;
-  assign complete_seq     = head_seq;
-  assign complete_rd_slot = head_entry.rd_slot;
+  assign complete_tag     = head_entry_q.tag;
+  assign complete_seq     = head_seq_q;
+  assign complete_rd_slot = head_entry_q.rd_slot;
 
   // entries
   always_ff @(posedge clk or negedge rst_n) begin

@@ -125,6 +125,7 @@ module gdv_mem_sched
     ) u_aw_queue (
         .clk      (clk),
         .rst_n    (rst_n),
+        .flush    (1'b0),
         .push     (aw_push[h]),
         .push_data(tracker_sched_aw),
         .pop      (aw_pop[h]),
@@ -142,6 +143,7 @@ module gdv_mem_sched
     ) u_ar_queue (
         .clk      (clk),
         .rst_n    (rst_n),
+        .flush    (1'b0),
         .push     (ar_push[h]),
         .push_data(tracker_sched_ar),
         .pop      (ar_grant[h]),

@@ -101,7 +101,8 @@ module gdv_outbound_fw
   logic                                      unused_route_afull;
   logic       [$clog2(OUT_INFLIGHT + 1)-1:0] unused_route_count;
 
-  gdv_fifo #(
+  // the head sits in a register, as the route steers every w data pin of the host ports
+  gdv_sched_queue #(
       .WIDTH     ($bits(fw_wroute_t)),
       .DEPTH     (OUT_INFLIGHT),
       .AFULL_FREE(1)

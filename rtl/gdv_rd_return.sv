@@ -104,6 +104,7 @@ module gdv_rd_return
   logic                                             rvalid_q;
   logic      [      HOST_ID_W-1:0]                  rid_q;
   logic      [    HOST_DATA_W-1:0]                  rdata_q;
+  logic                                             rstale_q;
   logic      [     AXI_RESP_W-1:0]                  rresp_q;
   logic                                             rlast_q;
   logic      [      RD_SLOT_W-1:0]                  rslot_q;
@@ -370,9 +371,11 @@ module gdv_rd_return
     if (!rst_n) begin
       started_q <= 1'b0;
       rvalid_q  <= 1'b0;
+      rstale_q  <= 1'b0;
     end else begin
       if (out_load) begin
         started_q <= !out_row_end;
+        rstale_q  <= out_stale;
       end
       if (out_load) begin
         rvalid_q <= 1'b1;
@@ -385,10 +388,8 @@ module gdv_rd_return
   // beats of a slot answered by link down carry no data
   always_ff @(posedge clk) begin
     if (out_load) begin
-      rid_q <= head_entry.id;
-      rdata_q <= out_stale ? '0 :
-          (out_half ? data_q[queue_rd_ptr_q][MEM_DATA_W-1:HOST_DATA_W] :
-                      data_q[queue_rd_ptr_q][HOST_DATA_W-1:0]);
+      rid_q   <= head_entry.id;
+      rdata_q <= out_half ? data_q[queue_rd_ptr_q][MEM_DATA_W-1:HOST_DATA_W] : data_q[queue_rd_ptr_q][HOST_DATA_W-1:0];
       rresp_q <= out_stale ? RESP_SLVERR : head_entry.resp;
       rlast_q <= head_entry.last && out_row_end;
       rslot_q <= head_entry.slot;
@@ -397,7 +398,9 @@ module gdv_rd_return
 
   assign hin_rvalid = rvalid_q;
   assign hin_rid = rid_q;
-  assign hin_rdata = rdata_q;
+  // The data of a stale beat is cleared behind its register, because the stale lookup would
+  // otherwise steer every data pin.
+  assign hin_rdata = rstale_q ? '0 : rdata_q;
   assign hin_rresp = rresp_q;
   assign hin_rlast = rlast_q;
 

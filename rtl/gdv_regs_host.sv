@@ -73,8 +73,9 @@ module gdv_regs_host
   assign queue_push = tracker_regs_op_valid && (tracker_regs_op.host == HOST_W'(HOST)) &&
       !tracker_regs_op.stale && host_link_up;
 
-  // a link-down empties the queue, so ops accepted before it have no effect
-  gdv_fifo #(
+  // A link-down empties the queue, so ops accepted before it have no effect. The head sits in a
+  // register, because its decode starts the register and doorbell paths.
+  gdv_sched_queue #(
       .WIDTH     ($bits(reg_op_t)),
       .DEPTH     (REG_QUEUE_DEPTH),
       .AFULL_FREE(2)

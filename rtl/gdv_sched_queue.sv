@@ -6,6 +6,7 @@ module gdv_sched_queue #(
 ) (
     input  logic               clk,
     input  logic               rst_n,
+    input  logic               flush,
     input  logic               push,
     input  logic [  WIDTH-1:0] push_data,
     input  logic               pop,
@@ -56,6 +57,11 @@ module gdv_sched_queue #(
       body_rd_ptr_q <= '0;
       count_q       <= '0;
       head_valid_q  <= 1'b0;
+    end else if (flush) begin
+      body_wr_ptr_q <= '0;
+      body_rd_ptr_q <= '0;
+      count_q       <= '0;
+      head_valid_q  <= 1'b0;
     end else begin
       if (body_push) begin
         body_wr_ptr_q <= ptr_next(body_wr_ptr_q);
@@ -82,8 +88,9 @@ module gdv_sched_queue #(
     end
   end
 
+  // the head data is free while the queue is empty, which keeps the pop as the only late enable
   always_ff @(posedge clk) begin
-    if (head_load && (!body_empty || push)) begin
+    if (head_load) begin
       head_q <= body_empty ? push_data : body_head;
     end
   end

@@ -75,8 +75,10 @@ module gdv_wbuf
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [ NUM_HOSTS-1:0][ ROW_COUNT_W-1:0] head_row_count;
 
+  wq_entry_t                                    issue_entry;
+  logic                                         issue_valid_q;
+  wq_entry_t                                    issue_entry_q;
   logic                                         wq_push;
-  wq_entry_t                                    wq_push_entry;
   wq_entry_t                                    wq_head;
   logic                                         wq_empty;
   // read by the bound checker only
@@ -241,6 +243,7 @@ module gdv_wbuf
     ) u_burst (
         .clk      (clk),
         .rst_n    (rst_n),
+        .flush    (1'b0),
         .push     (burst_push[h]),
         .push_data(ingress_sched_row[h].drop),
         .pop      (burst_pop[h]),
@@ -257,19 +260,35 @@ module gdv_wbuf
 
   // w queue in aw order, its head held in the read registers
   always_comb begin
-    wq_push_entry = '0;
+    issue_entry = '0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
       if (issue_hit[h]) begin
-        wq_push_entry = '{host: HOST_W'(h), base: ring_alloc_ptr_q[h], rows: sched_wbuf_head_rows[h]};
+        issue_entry = '{host: HOST_W'(h), base: ring_alloc_ptr_q[h], rows: sched_wbuf_head_rows[h]};
       end
     end
   end
 
+  // The issue enters the w queue a cycle after its grant, which arrives late and would otherwise
+  // steer the queue and the read registers. The registered issue counts as queued.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid_q <= 1'b0;
+    end else begin
+      issue_valid_q <= issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      issue_entry_q <= issue_entry;
+    end
+  end
+
   assign read_free = !read_valid_q || (read_go && read_last);
-  assign read_load = read_free && (!wq_empty || issue_valid);
-  assign read_entry = wq_empty ? wq_push_entry : wq_head;
+  assign read_load = read_free && (!wq_empty || issue_valid_q);
+  assign read_entry = wq_empty ? issue_entry_q : wq_head;
   assign wq_pop = read_free && !wq_empty;
-  assign wq_push = issue_valid && !(read_free && wq_empty);
+  assign wq_push = issue_valid_q && !(read_free && wq_empty);
 
   gdv_fifo #(
       .WIDTH($bits(wq_entry_t)),
@@ -279,7 +298,7 @@ module gdv_wbuf
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (wq_push),
-      .push_data(wq_push_entry),
+      .push_data(issue_entry_q),
       .pop      (wq_pop),
       .head_data(wq_head),
       .empty    (wq_empty),
@@ -288,8 +307,8 @@ module gdv_wbuf
       .count    (wq_count)
   );
 
-  // the segment under read still counts
-  assign wq_total = wq_count + WQ_COUNT_W'(read_valid_q);
+  // the segment under read and the registered issue still count
+  assign wq_total = wq_count + WQ_COUNT_W'(read_valid_q) + WQ_COUNT_W'(issue_valid_q);
   assign wbuf_sched_wq_full = (wq_total >= WQ_COUNT_W'(WQ_DEPTH));
 
   // row reads, at most two rows ahead of memory W
