@@ -243,9 +243,10 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
      - Group 1 of host 0, with GRP_COALESCE 48 and its vector masked, gets 65,538 flushes, so its 16-bit sequence
        wraps once. Writes are placed every 4,096 flushes and around the wrap, where FLUSH_SYNC takes sequences 0xFFFF
        and 0x0001. Every record carries success and the tag and sequence of the last flush of its batch, in order
-       across the wrap, each FLUSH_SYNC returns its own sequence, and GRP_SEQ ends at 2 and 2. The scoreboard
-       numbers flushes without a wrap, so it is kept out of exactly 65,536 of them and the test checks their records
-       itself. The reference model checks all of them.
+       across the wrap, each FLUSH_SYNC returns its own sequence, and GRP_SEQ ends at 2 and 2. The scoreboard and
+       the reference model see every flush and record. The scoreboard counts the flushes of each group without a
+       wrap and matches a record to the first FLUSH_REQ after the previous record whose count has the record's
+       sequence as its low 16 bits.
    * - window_disable_midburst
      - Host 2 reads 256 bytes through window 3 with RREADY mostly low, and writes 256 bytes through it with slow W
        beats and its memory B held. WIN_CLR_EN is written once at least two W beats and one R beat have passed. Both

@@ -15,6 +15,13 @@ std::string hex(uint64_t value) {
 
 std::string host_name(int host) { return "host " + std::to_string(host); }
 
+// a sequence number, with the flush count once the group has wrapped
+std::string sequence_name(uint64_t number) {
+  std::string name = std::to_string(number & 0xFFFF);
+  if (number > 0xFFFF) name += " (flush " + std::to_string(number) + ")";
+  return name;
+}
+
 int64_t writer_key(int host, int64_t index) { return (int64_t{host} << 40) | index; }
 
 uint32_t lane_word(const std::vector<uint8_t>& data, uint32_t offset) {
@@ -284,16 +291,22 @@ void Scoreboard::late_miss(int host, const OpPtr& op) {
   state.expected = std::move(kept);
 }
 
+Scoreboard::Flush& Scoreboard::add_flush(int host, int group, bool sync, uint64_t order) {
+  GroupState& state = groups_[host][group];
+  Flush flush;
+  flush.number = ++state.issued;
+  flush.seq = static_cast<uint16_t>(flush.number);
+  flush.sync = sync;
+  flush.order = order;
+  flush.last_write = static_cast<int64_t>(state.writes.size());
+  if (!sync) state.last_request = flush.number;
+  state.flushes.push_back(flush);
+  return state.flushes.back();
+}
+
 void Scoreboard::register_write(int host, uint32_t offset, uint32_t value, uint64_t order) {
   if (offset == reg::kFlushReq) {
-    const int group = (value >> 16) & 3;
-    GroupState& state = groups_[host][group];
-    Flush flush;
-    flush.seq = ++state.next_seq;
-    flush.tag = value & 0xFFFF;
-    flush.order = order;
-    flush.last_write = static_cast<int64_t>(state.writes.size());
-    state.flushes.push_back(flush);
+    add_flush(host, (value >> 16) & 3, false, order).tag = value & 0xFFFF;
     return;
   }
   if (offset >= reg::kGroupBase && offset < reg::kGroupBase + kGroups * reg::kGroupStride) {
@@ -339,36 +352,25 @@ void Scoreboard::register_write(int host, uint32_t offset, uint32_t value, uint6
 
 void Scoreboard::register_read(int host, const OpPtr& op) {
   const uint32_t offset = op->addr & 0xFFF;
-  if (offset >= reg::kFlushSync && offset < reg::kFlushSync + 4 * kGroups) {
-    GroupState& state = groups_[host][(offset - reg::kFlushSync) / 4];
-    Flush flush;
-    flush.seq = ++state.next_seq;
-    flush.sync = true;
-    flush.order = op->order;
-    flush.last_write = static_cast<int64_t>(state.writes.size());
-    state.flushes.push_back(flush);
-  }
+  if (offset >= reg::kFlushSync && offset < reg::kFlushSync + 4 * kGroups)
+    add_flush(host, (offset - reg::kFlushSync) / 4, true, op->order);
 }
 
 void Scoreboard::check_flush_success(int host, int group, const Flush& flush, const char* how, uint64_t cycle) {
   GroupState& state = groups_[host][group];
-  int64_t previous_covered = 0;
-  for (const Flush& earlier : state.flushes) {
-    if (earlier.seq == flush.seq) break;
-    previous_covered = earlier.last_write;
-  }
+  const int64_t previous_covered = flush.number > 1 ? state.flushes[flush.number - 2].last_write : 0;
   for (int64_t position = static_cast<int64_t>(state.proven_writes); position < flush.last_write; ++position) {
     const HostWrite& write = hosts_[host].writes[state.writes[position]];
     if (write.missed || (write.op->may_miss && write.segments_written == 0)) continue;
     if (write.segments_b != write.segments) {
       fail(host_name(host) + " group " + std::to_string(group) + ": " + how + " success for sequence " +
-           std::to_string(flush.seq) + " at cycle " + std::to_string(cycle) + " while its persistent write #" +
+           sequence_name(flush.number) + " at cycle " + std::to_string(cycle) + " while its persistent write #" +
            std::to_string(state.writes[position]) + " has no memory B yet");
       return;
     }
     if (write.error && (!state.clear_seen || position >= previous_covered)) {
       fail(host_name(host) + " group " + std::to_string(group) + ": " + how + " success for sequence " +
-           std::to_string(flush.seq) + " although its persistent write #" + std::to_string(state.writes[position]) +
+           sequence_name(flush.number) + " although its persistent write #" + std::to_string(state.writes[position]) +
            " got a memory error");
       return;
     }
@@ -508,14 +510,14 @@ void Scoreboard::check_register_read(int host, const OpPtr& op) {
   if (offset >= reg::kFlushSync && offset < reg::kFlushSync + 4 * kGroups) {
     const int group = (offset - reg::kFlushSync) / 4;
     GroupState& state = groups_[host][group];
-    auto flush = std::find_if(state.flushes.begin(), state.flushes.end(),
+    auto flush = std::find_if(state.flushes.rbegin(), state.flushes.rend(),
                               [&](const Flush& entry) { return entry.sync && entry.order == op->order; });
-    if (flush == state.flushes.end()) return;
+    if (flush == state.flushes.rend()) return;
     const uint32_t seq = value & 0xFFFF;
     const uint32_t status = (value >> 16) & 0xFF;
     if (seq != flush->seq) {
       fail(host_name(host) + " group " + std::to_string(group) + ": FLUSH_SYNC returned sequence " +
-           std::to_string(seq) + ", expected " + std::to_string(flush->seq));
+           std::to_string(seq) + ", expected " + sequence_name(flush->number));
       return;
     }
     if (status == 1) {
@@ -707,22 +709,28 @@ void Scoreboard::host_memory_write(const LandedWrite& write) {
     if (record_group != static_cast<uint32_t>(group)) return fail(where + "group field " + std::to_string(record_group));
     if (words[2] != static_cast<uint32_t>(host)) return fail(where + "host field " + std::to_string(words[2]));
     if (words[3] != 0 || seq > 0xFFFF) return fail(where + "reserved bits set");
-    auto flush = std::find_if(state.flushes.begin(), state.flushes.end(),
-                              [&](const Flush& entry) { return !entry.sync && entry.seq == seq; });
-    if (flush == state.flushes.end()) return fail(where + "no FLUSH_REQ was given this sequence");
-    if (static_cast<int64_t>(seq) <= state.last_record_seq)
-      return fail(where + "follows record seq " + std::to_string(state.last_record_seq));
-    if (old_address && static_cast<int64_t>(seq) > state.silent_seq)
+
+    // the record names the first FLUSH_REQ after the last record whose count ends in its sequence
+    uint64_t number = state.last_record + 1 + ((seq - (state.last_record + 1)) & 0xFFFF);
+    while (number <= state.issued && state.flushes[number - 1].sync) number += 0x10000;
+    if (number > state.issued) {
+      const uint64_t back = (state.last_record - seq) & 0xFFFF;
+      if (back < state.last_record && !state.flushes[state.last_record - back - 1].sync)
+        return fail(where + "follows record seq " + sequence_name(state.last_record));
+      return fail(where + "no FLUSH_REQ was given this sequence");
+    }
+    const Flush& flush = state.flushes[number - 1];
+    if (old_address && number > state.silent)
       return fail(where + "went to the record address from before the link went down");
-    if (tag != flush->tag) return fail(where + "tag " + hex(tag) + ", expected " + hex(flush->tag));
-    state.last_record_seq = seq;
+    if (tag != flush.tag) return fail(where + "tag " + hex(tag) + ", expected " + hex(flush.tag));
+    state.last_record = number;
     state.last_record_aw_cycle = write.aw_cycle;
     state.last_record_status = status;
-    state.statuses[seq] = status;
+    state.statuses[number] = status;
     ++state.records;
     if (status == 1) {
       ++success_flushes_;
-      check_flush_success(host, group, *flush, "record", write.last_cycle);
+      check_flush_success(host, group, flush, "record", write.last_cycle);
     } else if (status == 2) {
       ++error_flushes_;
       if (!persistent_errors_expected) fail(where + "error status with no memory error injected");
@@ -802,7 +810,7 @@ void Scoreboard::link_down(int host, const std::vector<OpPtr>& in_flight) {
     group.old_record_addr = group.record_addr;
     group.record_addr = 0;
     group.coalesce = 0;
-    group.silent_seq = group.next_seq;
+    group.silent = group.issued;
   }
   state.old_msix = state.msix;
   for (MsixEntry& entry : state.msix) entry = MsixEntry{};
@@ -840,11 +848,7 @@ bool Scoreboard::settled() const {
   for (int host = 0; host < kHosts; ++host) {
     if (!hosts_[host].expected.empty()) return false;
     for (const GroupState& group : groups_[host]) {
-      int64_t last_request = -1;
-      for (const Flush& flush : group.flushes) {
-        if (!flush.sync) last_request = flush.seq;
-      }
-      if (last_request > group.last_record_seq && last_request > group.silent_seq) return false;
+      if (group.last_request > group.last_record && group.last_request > group.silent) return false;
     }
   }
   return true;
@@ -876,13 +880,10 @@ void Scoreboard::end_checks(const ByteMemory& memory, const PersistImage& image,
       fail(host_name(host) + ": " + std::to_string(state.reads.size()) + " read segments never reached memory");
     for (int group = 0; group < kGroups; ++group) {
       const GroupState& group_state = groups_[host][group];
-      int64_t last_request = -1;
-      for (const Flush& flush : group_state.flushes) {
-        if (!flush.sync) last_request = flush.seq;
-      }
-      if (last_request > group_state.last_record_seq && last_request > group_state.silent_seq)
+      if (group_state.last_request > group_state.last_record && group_state.last_request > group_state.silent)
         fail(host_name(host) + " group " + std::to_string(group) + ": no record for sequence " +
-             std::to_string(last_request) + " (last record " + std::to_string(group_state.last_record_seq) + ")");
+             sequence_name(group_state.last_request) + " (last record " + sequence_name(group_state.last_record) +
+             ")");
     }
   }
 }

@@ -133,9 +133,9 @@ class Scoreboard {
   uint64_t messages(int host, int vector) const { return messages_[host][vector]; }
   uint64_t last_record_aw_cycle(int host, int group) const { return groups_[host][group].last_record_aw_cycle; }
   uint32_t last_record_status(int host, int group) const { return groups_[host][group].last_record_status; }
-  // status of the record with this sequence, 0 while none arrived
-  uint32_t record_status(int host, int group, uint32_t seq) const {
-    auto found = groups_[host][group].statuses.find(seq);
+  // status of the record of flush n of the group (its sequence until the first wrap), 0 while none arrived
+  uint32_t record_status(int host, int group, uint64_t number) const {
+    auto found = groups_[host][group].statuses.find(number);
     return found == groups_[host][group].statuses.end() ? 0 : found->second;
   }
   uint64_t success_flushes() const { return success_flushes_; }
@@ -185,7 +185,9 @@ class Scoreboard {
     std::vector<int64_t> writer;
     bool fault = false;
   };
+  // flushes are counted from 1 without a wrap, and the sequence number is the low 16 bits of the count
   struct Flush {
+    uint64_t number = 0;
     uint16_t seq = 0;
     uint16_t tag = 0;
     bool sync = false;
@@ -193,18 +195,20 @@ class Scoreboard {
     int64_t last_write = -1;
   };
   struct GroupState {
-    uint16_t next_seq = 0;
+    uint64_t issued = 0;
+    uint64_t last_request = 0;
+    // flush n sits at index n - 1
     std::vector<Flush> flushes;
     std::vector<int64_t> writes;
     uint64_t record_addr = 0;
     uint16_t coalesce = 0;
-    int64_t last_record_seq = -1;
+    uint64_t last_record = 0;
     uint64_t records = 0;
     uint64_t last_record_aw_cycle = 0;
     uint32_t last_record_status = 0;
-    std::map<uint32_t, uint32_t> statuses;
+    std::map<uint64_t, uint32_t> statuses;
     bool clear_seen = false;
-    int64_t silent_seq = 0;
+    uint64_t silent = 0;
     uint64_t old_record_addr = ~uint64_t{0};
     size_t snapshot_checked = 0;
     size_t proven_writes = 0;
@@ -225,6 +229,7 @@ class Scoreboard {
     std::array<MsixEntry, kVectors> old_msix{};
   };
 
+  Flush& add_flush(int host, int group, bool sync, uint64_t order);
   void register_write(int host, uint32_t offset, uint32_t value, uint64_t order);
   void register_read(int host, const OpPtr& op);
   void check_flush_success(int host, int group, const Flush& flush, const char* how, uint64_t cycle);

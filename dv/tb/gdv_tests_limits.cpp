@@ -6,7 +6,6 @@
 #include <deque>
 #include <functional>
 #include <memory>
-#include <set>
 #include <string>
 #include <vector>
 
@@ -538,72 +537,53 @@ std::string test_sequence_wrap(TestRun& run) {
   if (!env.error().empty()) return env.error();
   const uint32_t group_seq = reg::kGroupBase + reg::kGroupStride * group + reg::kGroupSeq;
 
-  // The scoreboard numbers the flushes of a group without a wrap. It is kept out of exactly 65536 of them, so
-  // its numbers stay equal to the block's modulo 2^16, and this test checks those records itself.
+  // flush n gets sequence n modulo 2^16, and records are also checked here against that count
   const uint64_t wrap = 0x10000;
   uint64_t issued = 0;
   uint64_t last_record = 0;
   uint64_t records = 0;
-  bool hiding = false;
-  std::set<const AxiOp*> hidden;
-  // kept alive, so that no later request reuses the address of a hidden one
-  std::vector<OpPtr> keep;
   std::string error;
   auto tag_of = [](uint64_t number) { return static_cast<uint32_t>((number * 0x9E37u + 0x11u) & 0xFFFFu); };
-  auto accepted = env.host[host]->on_accept;
-  env.host[host]->on_accept = [&hidden, accepted](const OpPtr& op) {
-    if (!hidden.count(op.get())) accepted(op);
-  };
   auto landed = env.host_memory[host]->on_write;
   env.host_memory[host]->on_write = [&, landed](const LandedWrite& write) {
-    const bool record =
-        write.id == 0x100 && write.bytes.size() == 16 && write.bytes.front().first == record_address(host, group);
-    if (record) {
-      uint32_t words[4] = {};
-      for (int byte = 0; byte < 16; ++byte) words[byte / 4] |= uint32_t{write.bytes[byte].second} << (8 * (byte % 4));
-      const uint64_t seq = words[1];
-      uint64_t number = last_record + 1;
-      while (number <= issued && (number & 0xFFFF) != seq) ++number;
-      if (error.empty()) {
-        if (number > issued) {
-          error = "record with sequence " + std::to_string(seq) + " after record " + std::to_string(last_record) +
-                  " of " + std::to_string(issued) + " flushes";
-        } else if ((words[0] & 0xFFFF) != tag_of(number) || (words[0] >> 24) != 1) {
-          error = "record of flush " + std::to_string(number) + " has word 0 " + text("0x%08llx", words[0]);
-        }
-      }
-      last_record = number;
-      ++records;
-      if (hiding) return;
-    }
     landed(write);
+    if (write.id != 0x100 || write.bytes.size() != 16 || write.bytes.front().first != record_address(host, group))
+      return;
+    uint32_t words[4] = {};
+    for (int byte = 0; byte < 16; ++byte) words[byte / 4] |= uint32_t{write.bytes[byte].second} << (8 * (byte % 4));
+    const uint64_t seq = words[1];
+    uint64_t number = last_record + 1;
+    while (number <= issued && (number & 0xFFFF) != seq) ++number;
+    if (error.empty()) {
+      if (number > issued) {
+        error = "record with sequence " + std::to_string(seq) + " after record " + std::to_string(last_record) +
+                " of " + std::to_string(issued) + " flushes";
+      } else if ((words[0] & 0xFFFF) != tag_of(number) || (words[0] >> 24) != 1) {
+        error = "record of flush " + std::to_string(number) + " has word 0 " + text("0x%08llx", words[0]);
+      }
+    }
+    last_record = number;
+    ++records;
   };
 
-  // flush number n gets sequence n modulo 2^16
   auto flush = [&](bool sync) {
     ++issued;
-    OpPtr op = sync ? env.reg_read(host, reg::kFlushSync + 4 * group, 0x21)
-                    : env.reg_write(host, reg::kFlushReq, (uint32_t(group) << 16) | tag_of(issued), 0x20);
-    if (hiding) {
-      hidden.insert(op.get());
-      keep.push_back(op);
-    }
-    return op;
+    return sync ? env.reg_read(host, reg::kFlushSync + 4 * group, 0x21)
+                : env.reg_write(host, reg::kFlushReq, (uint32_t(group) << 16) | tag_of(issued), 0x20);
   };
   auto write = [&](uint64_t offset) {
     env.host_write(host, 2, window_base(host, group) + offset, random_bytes(env.random, 256));
   };
 
-  // flush 1 with a write, then the hidden run across the wrap
+  // flush 1 with a write, then 65536 more across the wrap
   write(0);
   flush(false);
   std::string result = record_wait(env, host, group, 1, "flush 1");
   if (!result.empty()) return result;
-  hiding = true;
-  const uint64_t hidden_last = issued + wrap;
+  const uint64_t run_last = issued + wrap;
   std::vector<std::pair<uint64_t, OpPtr>> syncs;
   env.on_cycle = [&] {
-    while (issued < hidden_last && env.host[host]->outstanding() < 64) {
+    while (issued < run_last && env.host[host]->outstanding() < 64) {
       const uint64_t next = issued + 1;
       const uint64_t seq = next & 0xFFFF;
       if (next % 4096 == 0 || seq >= 0xFFFE || seq <= 1) write((next % 64) * 256);
@@ -612,24 +592,24 @@ std::string test_sequence_wrap(TestRun& run) {
       if (sync) syncs.push_back({issued, op});
     }
   };
-  const bool ran = env.run_until([&] { return issued == hidden_last && env.host[host]->idle(); }, 400000);
+  const bool ran = env.run_until([&] { return issued == run_last && env.host[host]->idle(); }, 400000);
   env.on_cycle = nullptr;
   if (!ran) return stuck(env, "flushes across the wrap did not finish, " + std::to_string(issued) + " given");
-  if (!env.run_until([&] { return last_record >= hidden_last - 1; }, 5000))
+  if (!env.run_until([&] { return last_record >= run_last - 1; }, 5000))
     return env.error().empty() ? "records stopped at flush " + std::to_string(last_record) : env.error();
   if (!error.empty()) return error;
+  if (!env.error().empty()) return env.error();
   for (const auto& entry : syncs) {
     const uint32_t expected = (1u << 16) | static_cast<uint32_t>(entry.first & 0xFFFF);
     if (Env::read_word(entry.second) != expected)
       return "FLUSH_SYNC " + std::to_string(entry.first) + " returned " +
              text("0x%08llx", Env::read_word(entry.second)) + ", expected " + text("0x%08llx", expected);
   }
-  hiding = false;
 
-  // past the wrap, seen by the scoreboard again
+  // one more record past the wrap, then GRP_SEQ
   write(0x4000);
   flush(false);
-  result = record_wait(env, host, group, 2, "the first flush past the wrap");
+  result = record_wait(env, host, group, records + 1, "the first flush past the wrap");
   if (!result.empty()) return result;
   const uint32_t seq_value = env.reg_read_wait(host, group_seq);
   const uint32_t expected_seq = static_cast<uint32_t>(issued & 0xFFFF) * 0x10001u;
