@@ -261,8 +261,10 @@ void ReferenceModel::flush_reported(int host, int group_index, Flush& flush, uin
   Group& group = hosts_[host].groups[group_index];
   flush.reported = true;
   flush.status = status;
-  for (uint64_t index = 0; index <= flush.index; ++index) {
-    if (group.flushes[index].observed > cycle) group.flushes[index].observed = cycle;
+  // observed never falls with the index, so the walk down stops at the first flush already seen by this cycle
+  for (uint64_t index = flush.index + 1; index-- > 0;) {
+    if (group.flushes[index].observed <= cycle) break;
+    group.flushes[index].observed = cycle;
   }
   if (status == 1) success_unchecked_.push_back({host, {group_index, flush.index}});
   note_horizon(host, flush.stream, cycle, false);
