@@ -13,8 +13,8 @@ JOBS ?= $(shell nproc)
 UNIT_TESTS := wr_tracker flush mem_sched ram_map
 UNIT_SEEDS := 1 2 3
 
-# mutants run in CI for the units with a testbench of their own; the rest are run by hand
-MUTANT_UNITS ?= tracker flush sched
+# units whose mutant rows run in make mutants
+MUTANT_UNITS ?= ingress tracker flush sched route regs outbound
 
 .PHONY: all lint elab test unit-test model-test top-test model synth coverage clean
 

@@ -302,6 +302,25 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
        128 writes with a SPAD write and a DB_SET behind them and take the link of host 2 down for 40 cycles, with
        the Bs released during the link-down and after it. The stale register writes never take effect, and a SPAD
        write of the new driver does.
+   * - out_window_readback
+     - Every field of the 32 outbound windows is written over APB with random bits and read back. Bits 11:0 of
+       OUT_BASE_LO and OUT_XLAT_LO and bits 31:16 of OUT_BASE_HI read 0, and OUT_SIZE reads the size written.
+   * - link_down_arrived_reads
+     - Host 1 holds R while twelve 64-byte reads that cross a 256-byte boundary collect their data, so that both
+       segments of each have arrived. Its link then falls for 60 cycles. After the link returns the ports drain,
+       WIN_BUSY of the window clears, and 160 more reads complete, which needs every read tracker back.
+   * - message_over_firmware
+     - Four rounds on host 2, each with the AW channel of its outbound master held, four firmware writes queued
+       behind it and a doorbell from host 0 whose message is unmasked. The hold is released one cycle later each
+       round. At most the firmware write already on the held channel may go out ahead of the message.
+   * - outbound_interleave
+     - Outbound window 0 of each host is enabled, and firmware sends 24 writes of one to four beats to the four hosts
+       in turn, with every W beat after its AW and gaps between beats. Each host receives exactly its own writes with
+       their firmware IDs, and firmware reads the same bytes back.
+   * - link_cut_bursts
+     - Four writes of host 3 to a plain window, of 96 to 256 bytes and starting at beats 0, 1, 2 and 5 of their block,
+       are each cut by a 20-cycle link-down after their first W beat. Each gets SLVERR and the ports drain before the
+       next one starts. WIN_BUSY of the window then clears, and full writes to the same places complete.
 
 .. list-table:: Random tests
    :header-rows: 1

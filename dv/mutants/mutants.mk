@@ -5,10 +5,17 @@ MUTANT_RULES := 1
 MUTANT_UNITS ?=
 
 MUTANT_TABLE ?= dv/mutants/mutants.rst
-MUTANT_TIMEOUT ?= 900
+MUTANT_TIMEOUT ?= 300
 MUTANT_WORK := $(BUILD)/mutants
+
+# rows run side by side, each building with a few jobs; the baseline builds with all of them
+MUTANT_PARALLEL ?= $(JOBS)
+MUTANT_BUILD_JOBS ?= 2
+
+# every copy compiles the same harness, so the objects come from one compiler cache
+MUTANT_CACHE := $(MUTANT_WORK)/ccache
 MUTANT_RUN = python3 dv/mutants/run.py --table $(MUTANT_TABLE) --work $(MUTANT_WORK) --timeout $(MUTANT_TIMEOUT) \
-  --jobs $(JOBS)
+  --cache $(MUTANT_CACHE)
 MUTANT_IDS = $(shell python3 dv/mutants/run.py --table $(MUTANT_TABLE) list $(MUTANT_UNITS))
 MUTANT_RESULTS = $(addprefix $(RESULTS)/mutant_,$(addsuffix .txt,$(MUTANT_IDS)))
 
@@ -18,11 +25,17 @@ MUTANT_MAKE := $(MAKE) --no-print-directory -f Makefile -f dv/mutants/mutants.mk
 .PHONY: mutants mutant-results mutant-record mutant-unit-build
 
 mutants:
-	@mkdir -p $(RESULTS)
-	@rm -f $(RESULTS)/mutant_*.txt
+	@command -v ccache > /dev/null || { echo "mutants: ccache not found (Debian package ccache)"; exit 1; }
+	@mkdir -p $(RESULTS) $(MUTANT_CACHE)
+	@rm -f $(RESULTS)/mutant_*.txt $(MUTANT_WORK)/*/verdict.txt
 	@rm -rf $(MUTANT_WORK)/baseline
+	@CCACHE_DIR=$(abspath $(MUTANT_CACHE)) ccache --zero-stats > /dev/null
 	@if [ -z "$(strip $(MUTANT_IDS))" ]; then echo "no mutant of an enabled unit"; exit 0; fi; \
-	  $(MUTANT_MAKE) mutant-results MUTANT_UNITS="$(MUTANT_UNITS)" MUTANT_TABLE="$(MUTANT_TABLE)"; status=$$?; \
+	  $(MUTANT_MAKE) -j $(MUTANT_PARALLEL) mutant-results MUTANT_UNITS="$(MUTANT_UNITS)" \
+	    MUTANT_TABLE="$(MUTANT_TABLE)"; status=$$?; \
+	  CCACHE_DIR=$(abspath $(MUTANT_CACHE)) ccache --print-stats \
+	    | awk '/^(direct|preprocessed)_cache_hit/ { hit += $$2 } /^cache_miss/ { miss += $$2 } \
+	      END { printf "compiler cache: %d hits, %d misses\n", hit, miss }'; \
 	  cat $(RESULTS)/mutant_*.txt 2>/dev/null | awk -f dv/summary.awk; \
 	  summary=$$?; [ $$status -eq 0 ] && [ $$summary -eq 0 ]
 
@@ -30,12 +43,12 @@ mutant-results: $(MUTANT_RESULTS)
 
 $(MUTANT_WORK)/baseline/done:
 	@mkdir -p $(MUTANT_WORK)/baseline
-	@$(MUTANT_RUN) baseline $(MUTANT_UNITS)
+	@$(MUTANT_RUN) --jobs $(JOBS) baseline $(MUTANT_UNITS)
 	@touch $@
 
 $(RESULTS)/mutant_%.txt: $(MUTANT_WORK)/baseline/done
 	@mkdir -p $(RESULTS)
-	@$(MUTANT_RUN) run $* > $@ 2> $(MUTANT_WORK)/$*.err \
+	@$(MUTANT_RUN) --jobs $(MUTANT_BUILD_JOBS) run $* > $@ 2> $(MUTANT_WORK)/$*.err \
 	  || echo "FAIL mutant_$*: run script failed, see $(MUTANT_WORK)/$*.err" > $@
 	@cat $@
 
@@ -50,16 +63,23 @@ mutant-unit-build:
 	  -F $(RTL_LIST) -F $(CHECKER_LIST) -F dv/unit/$(MUTANT_TB)/files.f --top-module tb_gdv_$(MUTANT_TB) \
 	  -j $(JOBS) -Mdir $(BUILD)/unit/$(MUTANT_TB) -o tb
 
-endif
-
-# survivors proved equivalent: the mutated copy is made from the table's own text
+# survivors proved equivalent, each by its own eqy file over the files that it names
+MUTANT_EQUIV_IDS := 02 30 33
+MUTANT_EQUIV_FILES_02 := rtl/gdv_pkg.sv rtl/gdv_ingress_pkg.sv rtl/gdv_ingress_lookup.sv
+MUTANT_EQUIV_FILES_30 := rtl/gdv_pkg.sv rtl/gdv_fifo.sv rtl/gdv_outbound_pkg.sv rtl/gdv_outbound_port.sv
+MUTANT_EQUIV_FILES_33 := rtl/gdv_pkg.sv rtl/gdv_rr_arb.sv rtl/gdv_drr.sv
 MUTANT_EQUIV_DIR := $(BUILD)/mutants/equiv
 
 .PHONY: mutant-equiv
-mutant-equiv:
-	rm -rf $(MUTANT_EQUIV_DIR) && mkdir -p $(MUTANT_EQUIV_DIR)
-	cp rtl/gdv_pkg.sv rtl/gdv_rr_arb.sv rtl/gdv_drr.sv dv/mutants/equiv/mutant_33.eqy $(MUTANT_EQUIV_DIR)/
-	sed 's/(deficit_sum\[h\] > deficit_limit_q\[h\])/(deficit_sum[h] >= deficit_limit_q[h])/' rtl/gdv_drr.sv \
-	  > $(MUTANT_EQUIV_DIR)/gdv_drr_mutant.sv
-	! cmp -s rtl/gdv_drr.sv $(MUTANT_EQUIV_DIR)/gdv_drr_mutant.sv
-	cd $(MUTANT_EQUIV_DIR) && TMPDIR=/tmp eqy -f mutant_33.eqy
+mutant-equiv: $(addprefix mutant-equiv-,$(MUTANT_EQUIV_IDS))
+
+# the mutated file is made from the table's own text
+mutant-equiv-%:
+	rm -rf $(MUTANT_EQUIV_DIR)/$* && mkdir -p $(MUTANT_EQUIV_DIR)/$*
+	cp $(MUTANT_EQUIV_FILES_$*) dv/mutants/equiv/mutant_$*.eqy $(MUTANT_EQUIV_DIR)/$*/
+	python3 dv/mutants/run.py --table $(MUTANT_TABLE) apply $* $(MUTANT_EQUIV_DIR)/$*
+	cd $(MUTANT_EQUIV_DIR)/$* && TMPDIR=/tmp eqy -j $(JOBS) -f mutant_$*.eqy > eqy.log 2>&1 \
+	  || { tail -n 20 $(MUTANT_EQUIV_DIR)/$*/eqy.log; echo "FAIL mutant_$*: not proved equivalent"; exit 1; }
+	@echo "PASS mutant_$*: proved equivalent"
+
+endif

@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 import argparse
+import concurrent.futures
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -27,18 +29,25 @@ def copy_tree(destination):
     shutil.copytree(ROOT, destination, ignore=skip, symlinks=True)
 
 
-def clean_environment():
+# compiler cache settings of the builds, empty when they run without one
+BUILD_ENVIRONMENT = {}
+
+
+def clean_environment(build=False):
     """the copy is built with its own settings, not those of the make that started this script"""
-    return {name: value for name, value in os.environ.items()
-            if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "MAKEFILES")}
+    environment = {name: value for name, value in os.environ.items()
+                   if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "MAKEFILES")}
+    if build:
+        environment.update(BUILD_ENVIRONMENT)
+    return environment
 
 
-def run_limited(command, cwd, timeout, log):
+def run_limited(command, cwd, timeout, log, build=False):
     """run in its own process group; None on a wall-clock time-out"""
     with open(log, "w") as handle:
         try:
             process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                       start_new_session=True, env=clean_environment())
+                                       start_new_session=True, env=clean_environment(build))
         except OSError as error:
             handle.write(f"{error}\n")
             return 127
@@ -60,7 +69,7 @@ def build(tree, test, jobs, timeout, log):
         command = MAKE + ["mutant-unit-build", f"MUTANT_TB={test[len('unit_'):]}", f"JOBS={jobs}"]
     else:
         command = MAKE + ["top-build", f"TOP_JOBS={jobs}"]
-    code = run_limited(command, tree, timeout, log)
+    code = run_limited(command, tree, timeout, log, build=True)
     if code is None:
         return "timeout"
     return "ok" if code == 0 else "failed"
@@ -93,29 +102,44 @@ def run_test(tree, test, seed, timeout, log):
     return ("pass" if passed else "fail"), results[0]
 
 
+def catching_test(row):
+    """the drawn test, or the test added for a survivor, which its Result names"""
+    added = re.match(r"killed by (\w+) \(seed (\d+)\)", row["Result"])
+    if added:
+        return added.group(1), added.group(2)
+    return row["Test"], row["Seed"]
+
+
 def enabled_rows(arguments):
     table, _ = read_table(arguments.table)
     return [row for row in table if row["Unit"] in arguments.units]
 
 
 def baseline(arguments):
-    """every test named by an enabled row, on an unchanged copy"""
+    """every test named by an enabled row, on an unchanged copy; the builds first, then the runs side by side"""
     folder = os.path.join(arguments.work, "baseline")
     tree = os.path.join(folder, "tree")
     os.makedirs(folder, exist_ok=True)
     copy_tree(tree)
-    tests = sorted({(row["Test"], row["Seed"]) for row in enabled_rows(arguments)})
+    tests = sorted({catching_test(row) for row in enabled_rows(arguments)})
+
     built = {}
-    for test, seed in tests:
+    for test, _ in tests:
         target = test if is_unit(test) else "top"
         if target not in built:
             built[target] = build(tree, test, arguments.jobs, arguments.build_timeout,
                                   os.path.join(folder, f"build.{target}.log"))
+
+    def check(test, seed):
+        target = test if is_unit(test) else "top"
         if built[target] != "ok":
-            verdict = f"fail: build {built[target]}"
-        else:
-            outcome, line = run_test(tree, test, seed, arguments.timeout, os.path.join(folder, f"{test}.{seed}.log"))
-            verdict = "pass" if outcome == "pass" else f"fail: {line}"
+            return f"fail: build {built[target]}"
+        outcome, line = run_test(tree, test, seed, arguments.timeout, os.path.join(folder, f"{test}.{seed}.log"))
+        return "pass" if outcome == "pass" else f"fail: {line}"
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        verdicts = list(pool.map(lambda pair: check(*pair), tests))
+    for (test, seed), verdict in zip(tests, verdicts):
         with open(os.path.join(folder, f"{test}.{seed}.txt"), "w") as handle:
             handle.write(verdict + "\n")
         print(f"baseline {test} seed={seed}: {verdict}")
@@ -124,9 +148,8 @@ def baseline(arguments):
     return 0
 
 
-def mutate(tree, row):
-    """apply the row to the copy; False when its line is gone"""
-    path = os.path.join(tree, row["File"])
+def apply_row(path, row, output):
+    """write the file with the row applied to output; False when its line is gone"""
     if not os.path.exists(path):
         return False
     with open(path) as handle:
@@ -140,9 +163,15 @@ def mutate(tree, row):
     index = min(places, key=lambda place: abs(place - hint))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + " ".join(lines[index].split()).replace(old, new, 1)
-    with open(path, "w") as handle:
+    with open(output, "w") as handle:
         handle.write("\n".join(lines))
     return True
+
+
+def mutate(tree, row):
+    """apply the row to the copy; False when its line is gone"""
+    path = os.path.join(tree, row["File"])
+    return apply_row(path, row, path)
 
 
 def classify(arguments, row):
@@ -151,7 +180,7 @@ def classify(arguments, row):
     folder = os.path.join(arguments.work, row["Id"])
     tree = os.path.join(folder, "tree")
     os.makedirs(folder, exist_ok=True)
-    test, seed = row["Test"], row["Seed"]
+    test, seed = catching_test(row)
 
     reference = os.path.join(arguments.work, "baseline", f"{test}.{seed}.txt")
     if not os.path.exists(reference):
@@ -203,6 +232,20 @@ def run(arguments):
     return 0
 
 
+def apply(arguments):
+    """the mutated file beside an unchanged copy of it in the folder, for an equivalence proof"""
+    table, _ = read_table(arguments.table)
+    rows = [row for row in table if row["Id"] == arguments.id]
+    if not rows:
+        raise SystemExit(f"mutant_{arguments.id}: no such row in the table")
+    name = os.path.basename(rows[0]["File"])
+    gold = os.path.join(arguments.folder, name)
+    gate = os.path.join(arguments.folder, name[:-len(".sv")] + "_mutant.sv")
+    if not apply_row(gold, rows[0], gate):
+        raise SystemExit(f"mutant_{arguments.id}: line gone from {gold}")
+    return 0
+
+
 def record(arguments):
     """write the verdicts into the table; rows that do not build or whose line is gone leave it"""
     table, text = read_table(arguments.table)
@@ -217,7 +260,7 @@ def record(arguments):
         if verdict in ("no-build", "line-gone"):
             print(f"mutant_{row['Id']}: {verdict}, row removed")
             continue
-        if verdict == "killed":
+        if verdict == "killed" and not row["Result"].startswith("killed by"):
             row["Result"] = "killed"
         elif verdict == "survived" and not row["Result"].startswith(("equivalent", "waived")):
             row["Result"] = "survived"
@@ -236,6 +279,7 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--keep", action="store_true", help="keep the mutated copies")
+    parser.add_argument("--cache", help="compiler cache folder shared by the copies")
     commands = parser.add_subparsers(dest="command", required=True)
     listing = commands.add_parser("list", help="ids of the rows of the given units")
     listing.add_argument("units", nargs="*")
@@ -244,8 +288,17 @@ def main():
     single = commands.add_parser("run", help="apply one row to a copy and run its test")
     single.add_argument("id")
     commands.add_parser("record", help="write the verdicts into the table")
+    mutant_file = commands.add_parser("apply", help="write the mutated file of one row beside its copy")
+    mutant_file.add_argument("id")
+    mutant_file.add_argument("folder")
     arguments = parser.parse_args()
     arguments.work = os.path.abspath(arguments.work)
+    if arguments.cache and arguments.command in ("baseline", "run"):
+        if shutil.which("ccache") is None:
+            raise SystemExit("ccache not found: install it (Debian package ccache) or run without --cache")
+        # the copies all lie below the base folder, so their compiles hash alike and share objects
+        BUILD_ENVIRONMENT.update(OBJCACHE="ccache", CCACHE_DIR=os.path.abspath(arguments.cache),
+                                 CCACHE_BASEDIR=arguments.work, CCACHE_NOHASHDIR="1")
 
     if arguments.command in ("list", "baseline"):
         unknown = [unit for unit in arguments.units if unit not in UNITS]
@@ -258,6 +311,8 @@ def main():
         return baseline(arguments)
     if arguments.command == "run":
         return run(arguments)
+    if arguments.command == "apply":
+        return apply(arguments)
     return record(arguments)
 
 
