@@ -253,34 +253,8 @@ module tb_gdv_flush;
       outbound_flush_rec_ready[h] = chance(ready_percent[h]);
     end
 
-    // one stream item a cycle, held while its group has four flushes pending
-    tracker_flush_op_valid = 1'b0;
-    tracker_flush_op       = flush_op_t'($urandom);
-    if (stream_q.size() > 0) begin
-      item_t item;
-      int    h;
-      int    g;
-      item = stream_q[0];
-      h    = item.host;
-      g    = item.group;
-      if (trk_pending[h][g] < NUM_EPOCHS) begin
-        void'(stream_q.pop_front());
-        if (item.kind == ITEM_WRITE) begin
-          trk_count[h][g][trk_current[h][g]]++;
-          trk_writes[h][g].push_back(trk_current[h][g]);
-        end else begin
-          tracker_flush_op_valid = 1'b1;
-          tracker_flush_op       = item.op;
-          if (item.op.op inside {SEG_FLUSH, SEG_SYNC}) begin
-            tracker_flush_op.epoch = EPOCH_W'(trk_current[h][g]);
-            trk_current[h][g]      = (trk_current[h][g] + 1) % NUM_EPOCHS;
-            trk_pending[h][g]++;
-          end
-        end
-      end
-    end
-
-    // retires take effect on busy and err from the next cycle
+    // Retires come first and take effect on busy and err from the next cycle. A write counted in this
+    // cycle is not yet seen busy, so it can only retire from the next cycle on, as at the ordering point.
     set   = '0;
     now_q = retire_q;
     retire_q.delete();
@@ -308,6 +282,33 @@ module tb_gdv_flush;
       end
       if (trk_count[h][g][e] == 0) begin
         busy_fall[h][g] = cycle + 1;
+      end
+    end
+
+    // one stream item a cycle, held while its group has four flushes pending
+    tracker_flush_op_valid = 1'b0;
+    tracker_flush_op       = flush_op_t'($urandom);
+    if (stream_q.size() > 0) begin
+      item_t item;
+      int    h;
+      int    g;
+      item = stream_q[0];
+      h    = item.host;
+      g    = item.group;
+      if (trk_pending[h][g] < NUM_EPOCHS) begin
+        void'(stream_q.pop_front());
+        if (item.kind == ITEM_WRITE) begin
+          trk_count[h][g][trk_current[h][g]]++;
+          trk_writes[h][g].push_back(trk_current[h][g]);
+        end else begin
+          tracker_flush_op_valid = 1'b1;
+          tracker_flush_op       = item.op;
+          if (item.op.op inside {SEG_FLUSH, SEG_SYNC}) begin
+            tracker_flush_op.epoch = EPOCH_W'(trk_current[h][g]);
+            trk_current[h][g]      = (trk_current[h][g] + 1) % NUM_EPOCHS;
+            trk_pending[h][g]++;
+          end
+        end
       end
     end
     tracker_flush_grp_err_set = set;
@@ -1068,9 +1069,9 @@ module tb_gdv_flush;
 
   task automatic case_set_and_clear_together();
     start_case("error set and clear in one cycle");
-    push_clear(1, 1);
     push_write(1, 1);
-    cycles(1);
+    push_clear(1, 1);
+    cycles(2);
     retire(1, 1, 1'b1);
     cycles(6);
     push_flush(1, 1, 16'h1);
