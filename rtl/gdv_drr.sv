@@ -17,11 +17,17 @@ module gdv_drr #(
 
   // the limit covers the largest cost at weight 1
   localparam int unsigned DEFICIT_SLACK = (1 << COST_W) - 1;
+  localparam int unsigned COSTS = 1 << COST_W;
 
   logic [N-1:0][DEFICIT_W-1:0] deficit_q;
   logic [N-1:0][DEFICIT_W-1:0] deficit_sum_q;
   logic [N-1:0][DEFICIT_W-1:0] deficit_limit_q;
   logic [N-1:0][ WEIGHT_W-1:0] quantum;
+  logic [N-1:0][DEFICIT_W-1:0] limit_next;
+  logic [N-1:0][    COSTS-1:0] pay_now_q;
+  logic [N-1:0][    COSTS-1:0] pay_fill_q;
+  logic [N-1:0][    COSTS-1:0] pay_now_next;
+  logic [N-1:0][    COSTS-1:0] pay_fill_next;
   logic [N-1:0][DEFICIT_W-1:0] deficit_fill;
   logic [N-1:0][DEFICIT_W-1:0] paid_now;
   logic [N-1:0][DEFICIT_W-1:0] paid_fill;
@@ -50,7 +56,8 @@ module gdv_drr #(
   // The weights change only on register writes and would otherwise start every arbitration path.
   always_comb begin
     for (int h = 0; h < N; h++) begin
-      quantum[h] = (weight[h] == '0) ? WEIGHT_W'(1) : weight[h];
+      quantum[h]    = (weight[h] == '0) ? WEIGHT_W'(1) : weight[h];
+      limit_next[h] = DEFICIT_W'({quantum[h], 1'b0}) + DEFICIT_W'(DEFICIT_SLACK);
     end
   end
 
@@ -58,19 +65,17 @@ module gdv_drr #(
     if (!rst_n) begin
       deficit_limit_q <= {N{DEFICIT_W'(2 + DEFICIT_SLACK)}};
     end else begin
-      for (int h = 0; h < N; h++) begin
-        deficit_limit_q[h] <= DEFICIT_W'({quantum[h], 1'b0}) + DEFICIT_W'(DEFICIT_SLACK);
-      end
+      deficit_limit_q <= limit_next;
     end
   end
 
   // Payment checks, with and without a refill. The refilled deficit before the limit is kept in
-  // a register of its own, so no adder sits ahead of the compares.
+  // a register of its own, so no adder sits ahead of the limit.
   always_comb begin
     for (int h = 0; h < N; h++) begin
       deficit_fill[h] = (deficit_sum_q[h] > deficit_limit_q[h]) ? deficit_limit_q[h] : deficit_sum_q[h];
-      pay_now[h]      = deficit_q[h] >= DEFICIT_W'(cost[h]);
-      pay_fill[h]     = (deficit_sum_q[h] >= DEFICIT_W'(cost[h])) && (deficit_limit_q[h] >= DEFICIT_W'(cost[h]));
+      pay_now[h]      = pay_now_q[h][cost[h]];
+      pay_fill[h]     = pay_fill_q[h][cost[h]];
       send_now[h]     = ready[h] && pay_now[h];
     end
   end
@@ -143,13 +148,29 @@ module gdv_drr #(
     end
   end
 
+  // Payment checks for every possible cost, compared one cycle ahead. The head cost then only
+  // selects a registered result, which keeps a magnitude compare off the grant.
+  always_comb begin
+    for (int h = 0; h < N; h++) begin
+      for (int c = 0; c < COSTS; c++) begin
+        pay_now_next[h][c]  = deficit_next[h] >= DEFICIT_W'(c);
+        pay_fill_next[h][c] = (sum_next[h] >= DEFICIT_W'(c)) && (limit_next[h] >= DEFICIT_W'(c));
+      end
+    end
+  end
+
+  // reset checks match a deficit of 0, a sum of 1 and the reset limit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       deficit_q     <= '0;
       deficit_sum_q <= {N{DEFICIT_W'(1)}};
+      pay_now_q     <= {N{COSTS'(1)}};
+      pay_fill_q    <= {N{COSTS'(3)}};
     end else begin
       deficit_q     <= deficit_next;
       deficit_sum_q <= sum_next;
+      pay_now_q     <= pay_now_next;
+      pay_fill_q    <= pay_fill_next;
     end
   end
 

@@ -282,6 +282,7 @@ module gdv_outbound_fw
   logic  [SOURCES-1:0] r_grant;
   logic  [SOURCES-1:0] r_lock_q;
   logic                r_locked_q;
+  logic                r_any;
   logic                r_load;
   fw_r_t               r_sel;
   logic                r_valid_q;
@@ -289,8 +290,10 @@ module gdv_outbound_fw
   fw_r_t               r_q;
 
   assign r_req   = {!lr_empty, port_merge_r_valid};
+  // the load is formed from the requests, as the arbiter grants whenever one is raised
   assign r_grant = r_locked_q ? (r_req & r_lock_q) : r_arb_grant;
-  assign r_load  = (r_grant != '0) && (!r_valid_q || fw_rready);
+  assign r_any   = r_locked_q ? ((r_req & r_lock_q) != '0) : (r_req != '0);
+  assign r_load  = r_any && (!r_valid_q || fw_rready);
 
   gdv_rr_arb #(
       .N(SOURCES)

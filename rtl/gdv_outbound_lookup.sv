@@ -229,6 +229,17 @@ module gdv_outbound_lookup
   assign issue_fire = lookup_issue_valid && issue_lookup_ready;
   assign entry_inc = issue_fire ? ((entry_hit != '0) ? entry_hit : entry_free_first) : '0;
 
+  // Both count steps are formed from flops, so the late issue and done only select one.
+  logic [OUT_ID_ENTRIES-1:0][OUT_INFLIGHT_W-1:0] entry_count_up;
+  logic [OUT_ID_ENTRIES-1:0][OUT_INFLIGHT_W-1:0] entry_count_down;
+
+  always_comb begin
+    for (int e = 0; e < OUT_ID_ENTRIES; e++) begin
+      entry_count_up[e]   = entry_count_q[e] + 1'b1;
+      entry_count_down[e] = entry_count_q[e] - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_q <= '0;
@@ -240,10 +251,13 @@ module gdv_outbound_lookup
       inflight_q    <= '0;
     end else begin
       for (int e = 0; e < OUT_ID_ENTRIES; e++) begin
-        logic [OUT_INFLIGHT_W-1:0] count_next;
-        count_next = entry_count_q[e] + OUT_INFLIGHT_W'(entry_inc[e]) - OUT_INFLIGHT_W'(entry_done[e]);
-        entry_count_q[e] <= count_next;
-        entry_valid_q[e] <= (count_next != '0);
+        if (entry_inc[e] && !entry_done[e]) begin
+          entry_count_q[e] <= entry_count_up[e];
+          entry_valid_q[e] <= 1'b1;
+        end else if (entry_done[e] && !entry_inc[e]) begin
+          entry_count_q[e] <= entry_count_down[e];
+          entry_valid_q[e] <= (entry_count_down[e] != '0);
+        end
         if (entry_inc[e]) begin
           entry_wr_q[e] <= entry_wr_q[e] + 1'b1;
         end
@@ -259,9 +273,11 @@ module gdv_outbound_lookup
     end
   end
 
+  // The free slot under each write pointer takes the issue window in every cycle, and holds it
+  // only once the pointer moves. This keeps the late issue off the ring write enables.
   always_ff @(posedge clk) begin
     for (int e = 0; e < OUT_ID_ENTRIES; e++) begin
-      if (entry_inc[e]) begin
+      if (entry_count_q[e] != OUT_INFLIGHT_W'(OUT_INFLIGHT)) begin
         entry_window_q[e][entry_wr_q[e]] <= issue_q.window;
       end
     end

@@ -615,11 +615,20 @@ module gdv_outbound_port
     end
   end
 
+  // both steps are formed ahead of the late r ready, which then only selects one
+  logic [OUT_INFLIGHT_W-1:0] rd_outstanding_up;
+  logic [OUT_INFLIGHT_W-1:0] rd_outstanding_down;
+
+  assign rd_outstanding_up   = rd_outstanding_q + 1'b1;
+  assign rd_outstanding_down = rd_outstanding_q - 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_outstanding_q <= '0;
-    end else begin
-      rd_outstanding_q <= rd_outstanding_q + OUT_INFLIGHT_W'(ar_grant) - OUT_INFLIGHT_W'(rd_done);
+    end else if (ar_grant && !rd_done) begin
+      rd_outstanding_q <= rd_outstanding_up;
+    end else if (rd_done && !ar_grant) begin
+      rd_outstanding_q <= rd_outstanding_down;
     end
   end
 

@@ -17,7 +17,8 @@ module gdv_sched_queue #(
     output logic [COUNT_W-1:0] count
 );
 
-  localparam int unsigned BODY_DEPTH = DEPTH - 1;
+  // one body slot more than the body can hold, so the slot under the write pointer is always free
+  localparam int unsigned BODY_DEPTH = DEPTH;
   localparam int unsigned PTR_W = (BODY_DEPTH > 1) ? $clog2(BODY_DEPTH) : 1;
 
   logic [BODY_DEPTH-1:0][WIDTH-1:0] body_q;
@@ -29,7 +30,6 @@ module gdv_sched_queue #(
   logic                             head_load;
   logic [     WIDTH-1:0]            body_head;
   logic                             body_empty;
-  logic                             body_push;
   logic                             body_pop;
 
   function automatic logic [PTR_W-1:0] ptr_next(input logic [PTR_W-1:0] ptr);
@@ -37,17 +37,19 @@ module gdv_sched_queue #(
   endfunction
 
   // The head sits in its own register, so a pop selects only between the body head and the
-  // push data. A push into an empty queue goes straight to the head.
+  // push data. Every push moves the write pointer, and one that goes straight to the head moves
+  // the read pointer past its slot as well. This keeps the pop off the write pointer.
   assign body_empty = (count_q <= COUNT_W'(head_valid_q));
   assign head_load  = !head_valid_q || pop;
-  assign body_pop   = head_load && !body_empty;
-  assign body_push  = push && !(head_load && body_empty);
+  assign body_pop   = head_load && (!body_empty || push);
 
-  // Every push writes the free body slot, even one that goes straight to the head. This keeps
-  // the pop off the storage write enables, and the slot stays free until the pointer moves.
+  // The free slot takes the push data in every cycle, pushed or not, and holds an entry only once
+  // the pointer moves. This keeps the late push and pop off the storage write enables.
   always_ff @(posedge clk) begin
-    if (push) begin
-      body_q[body_wr_ptr_q] <= push_data;
+    for (int i = 0; i < BODY_DEPTH; i++) begin
+      if (body_wr_ptr_q == PTR_W'(i)) begin
+        body_q[i] <= push_data;
+      end
     end
   end
 
@@ -63,7 +65,7 @@ module gdv_sched_queue #(
       count_q       <= '0;
       head_valid_q  <= 1'b0;
     end else begin
-      if (body_push) begin
+      if (push) begin
         body_wr_ptr_q <= ptr_next(body_wr_ptr_q);
       end
       if (body_pop) begin

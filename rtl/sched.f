@@ -1,5 +1,4 @@
 gdv_wbuf_arb.sv
 gdv_drr.sv
-gdv_sched_queue.sv
 gdv_wbuf.sv
 gdv_mem_sched.sv
