@@ -3,7 +3,7 @@ mode prove
 depth 3
 
 [engines]
-smtbmc boolector
+smtbmc bitwuzla
 
 [script]
 read_slang -DGDV_SMALL -DFORMAL -I . rtl/gdv_pkg.sv rtl/gdv_rr_arb.sv -F rtl/flush.f gdv_flush_prop.sv gdv_flush_fv.sv --top gdv_flush_fv

@@ -1,14 +1,14 @@
 [options]
-mode bmc
-depth 10
+mode prove
+depth 6
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DGDV_SMALL -DFORMAL -I . rtl/gdv_pkg.sv rtl/gdv_rr_arb.sv -F rtl/flush.f gdv_flush_prop.sv gdv_flush_fv.sv --top gdv_flush_fv
 prep -top gdv_flush_fv
-chformal -assert -remove c:* c:*head_progress %d
+chformal -assert -remove c:*record_* c:*run_room
 
 [files]
 rtl ../../rtl

@@ -1,65 +1,84 @@
 BUILD ?= build
 RESULTS ?= $(BUILD)/results
 SBY ?= sby
+SIM_VERILATE ?= verilator
+JOBS ?= 4
 FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_PROOFS ?= $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
-FORMAL_TIME_LIMIT ?= 300
+FORMAL_SIM_UNITS := wr_tracker flush
+FORMAL_SIM_SEED ?= 1
+FORMAL_TIME_LIMIT ?= 420
+FORMAL_JOBS ?= $(JOBS)
+FORMAL_VERDICTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .verdict,$(FORMAL_PROOFS))) \
+                   $(addprefix $(FORMAL_BUILD)/sim_,$(addsuffix .verdict,$(FORMAL_SIM_UNITS)))
 
-.PHONY: formal formal-clean
+.PHONY: formal formal-run formal-sim formal-clean formal-force
 
-# every proof leaves one verdict line, and the target fails unless every verdict is PASS
-formal: $(addprefix $(FORMAL_BUILD)/,$(addsuffix .verdict,$(FORMAL_PROOFS)))
-	@mkdir -p $(RESULTS)
-	@cat $^ > $(RESULTS)/formal.txt
+# the proofs and their concurrent twins run side by side, and the target fails unless every verdict is PASS
+formal:
+	@mkdir -p $(RESULTS) $(FORMAL_BUILD)
+	@rm -f $(FORMAL_VERDICTS)
+	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) formal-run BUILD=$(BUILD) > /dev/null || true
+	@for verdict in $(FORMAL_VERDICTS); do \
+	  if [ -s $$verdict ]; then cat $$verdict; \
+	  else echo "FAIL formal_$$(basename $$verdict .verdict): no verdict"; fi; \
+	done > $(RESULTS)/formal.txt
 	@cat $(RESULTS)/formal.txt
 	@! grep -qv '^PASS ' $(RESULTS)/formal.txt
 
-# sby takes its file paths from the current directory, so it runs from dv/formal
+# the tracker proofs and testbench take longest, so they start first
+formal-run: $(filter %/wr_tracker_epochs.verdict %/wr_tracker_reads.verdict %/sim_wr_tracker.verdict,$(FORMAL_VERDICTS)) \
+            $(FORMAL_VERDICTS)
+
+# sby takes its file paths from the current directory, so it runs from dv/formal. the kind of proof and its
+# depth come from the sby file, and the log must confirm them
 $(FORMAL_BUILD)/%.verdict: $(FORMAL_DIR)/%.sby formal-force
 	@mkdir -p $(FORMAL_BUILD)
 	@rm -f $@
 	@cd $(FORMAL_DIR) && TMPDIR=/tmp timeout $(FORMAL_TIME_LIMIT) $(SBY) -f -d $(FORMAL_BUILD)/$* $*.sby \
 	  > $(FORMAL_BUILD)/$*.log 2>&1; rc=$$?; \
+	  log=$(FORMAL_BUILD)/$*/logfile.txt; \
 	  status=$$(cut -d ' ' -f 1 $(FORMAL_BUILD)/$*/status 2>/dev/null); \
-	  failed=$$(grep -o 'failed assertion .*' $(FORMAL_BUILD)/$*/logfile.txt 2>/dev/null | head -n 1); \
-	  if [ $$rc -eq 124 ]; then echo "FAIL formal_$*: no verdict within $(FORMAL_TIME_LIMIT) s" > $@; \
-	  elif [ "$$status" = PASS ]; then echo "PASS formal_$*" > $@; \
-	  elif [ "$$status" = FAIL ]; then echo "FAIL formal_$*: $${failed:-assertion failed}" > $@; \
-	  elif [ "$$status" = UNKNOWN ]; then echo "FAIL formal_$*: undecided" > $@; \
-	  else echo "FAIL formal_$*: did not run, see $(FORMAL_BUILD)/$*.log" > $@; fi
+	  seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log 2>/dev/null | tail -n 1); \
+	  kind=$$(awk -f proof_kind.awk $*.sby $$log 2>/dev/null); confirmed=$$?; \
+	  failed=$$(grep -o 'failed assertion .*' $$log 2>/dev/null | head -n 1); \
+	  trace=$$(grep -o 'counterexample trace.*' $$log 2>/dev/null | head -n 1); \
+	  if [ $$rc -eq 124 ]; then echo "FAIL formal_$*: $$kind, no verdict within $(FORMAL_TIME_LIMIT) s"; \
+	  elif [ "$$status" = PASS ] && [ $$confirmed -eq 0 ]; then echo "PASS formal_$*: $$kind, $$seconds s"; \
+	  elif [ "$$status" = PASS ]; then echo "FAIL formal_$*: $$kind, not confirmed by $$log"; \
+	  elif [ "$$status" = FAIL ]; then echo "FAIL formal_$*: $$kind, $${failed:-assertion failed} $$trace"; \
+	  elif [ "$$status" = UNKNOWN ]; then echo "FAIL formal_$*: $$kind, undecided $$trace"; \
+	  else echo "FAIL formal_$*: did not run, see $(FORMAL_BUILD)/$*.log"; fi > $@
 	@cat $@
 
 formal-clean:
 	rm -rf $(FORMAL_BUILD) $(RESULTS)/formal.txt
 
-.PHONY: formal-force
 formal-force:
 
 # the same properties as concurrent assertions, bound into the unit testbenches and run in the simulator
-SIM_VERILATE ?= verilator
-FORMAL_SIM_UNITS := wr_tracker flush
-FORMAL_SIM_SEED ?= 1
-JOBS ?= 4
-
-.PHONY: formal-sim
-
 formal-sim: $(addprefix $(FORMAL_BUILD)/sim_,$(addsuffix .verdict,$(FORMAL_SIM_UNITS)))
 	@mkdir -p $(RESULTS)
 	@cat $^ > $(RESULTS)/formal_sim.txt
+	@cat $(RESULTS)/formal_sim.txt
 	@! grep -qv '^PASS ' $(RESULTS)/formal_sim.txt
 
 $(FORMAL_BUILD)/sim_%.verdict: formal-force
 	@mkdir -p $(FORMAL_BUILD)/sim_$*
 	@rm -f $@
-	@$(SIM_VERILATE) --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
+	@start=$$(date +%s); \
+	if ! $(SIM_VERILATE) --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
 	  -F rtl/gdv.f -F dv/checkers/checkers.f -F dv/unit/$*/files.f -I$(FORMAL_DIR) \
 	  $(FORMAL_DIR)/gdv_$*_prop.sv --top-module tb_gdv_$* -j $(JOBS) -Mdir $(FORMAL_BUILD)/sim_$* -o tb \
-	  > $(FORMAL_BUILD)/sim_$*/build.log 2>&1 \
-	  || echo "FAIL formal_sim_$*: build, see $(FORMAL_BUILD)/sim_$*/build.log" > $@
-	@[ -f $@ ] || { timeout 300 $(FORMAL_BUILD)/sim_$*/tb +verilator+rand+reset+2 +verilator+seed+$(FORMAL_SIM_SEED) \
+	  > $(FORMAL_BUILD)/sim_$*/build.log 2>&1; then \
+	  echo "FAIL formal_sim_$*: build, see $(FORMAL_BUILD)/sim_$*/build.log"; \
+	elif timeout 300 $(FORMAL_BUILD)/sim_$*/tb +verilator+rand+reset+2 +verilator+seed+$(FORMAL_SIM_SEED) \
 	  +seed=$(FORMAL_SIM_SEED) > $(FORMAL_BUILD)/sim_$*/run.log 2>&1 \
-	  && grep '^TEST' $(FORMAL_BUILD)/sim_$*/run.log | tail -n 1 | grep -q '^TEST PASSED' \
-	  && echo "PASS formal_sim_$*" > $@ \
-	  || echo "FAIL formal_sim_$*: $$(grep -E 'Assertion failed|^TEST' $(FORMAL_BUILD)/sim_$*/run.log | head -n 1)" > $@; }
+	  && grep '^TEST' $(FORMAL_BUILD)/sim_$*/run.log | tail -n 1 | grep -q '^TEST PASSED'; then \
+	  echo "PASS formal_sim_$*: seed $(FORMAL_SIM_SEED), $$(( $$(date +%s) - start )) s"; \
+	else \
+	  reason=$$(grep -E 'Assertion failed|^TEST' $(FORMAL_BUILD)/sim_$*/run.log | head -n 1); \
+	  echo "FAIL formal_sim_$*: $${reason:-no result, see $(FORMAL_BUILD)/sim_$*/run.log}"; \
+	fi > $@
 	@cat $@

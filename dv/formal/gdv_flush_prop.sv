@@ -56,16 +56,11 @@ module gdv_flush_prop
   always_comb assume (rst_n == !formal_first_q);
 
   // tags follow the sequence under a key that is free but fixed, so a record's tag names its flush
-  localparam bit CHECK_TAGS = 1'b1;
   logic [FLUSH_TAG_W-1:0] tag_key;
 
   always_ff @(posedge clk) begin
     tag_key <= tag_key;
   end
-`else
-  localparam bit CHECK_TAGS = 1'b0;
-  logic [FLUSH_TAG_W-1:0] tag_key;
-  assign tag_key = '0;
 `endif
 
   function automatic logic [LANE_W-1:0] sync_lane(input int unsigned group);
@@ -159,6 +154,38 @@ module gdv_flush_prop
       logic                            batch_join;
       logic          [     WAIT_W-1:0] wait_q;
       logic                            head_idle;
+
+      // tag each flush carried, by sequence number
+      logic          [FLUSH_TAG_W-1:0] record_tag_expect;
+      logic          [FLUSH_TAG_W-1:0] slot_tag_expect   [NUM_EPOCHS];
+      logic          [FLUSH_TAG_W-1:0] batch_tag_expect;
+      logic          [FLUSH_TAG_W-1:0] closed_tag_expect;
+
+`ifdef FORMAL
+      assign record_tag_expect = flush_outbound_rec[h].seq ^ tag_key;
+      assign batch_tag_expect  = g_host[h].g_group[g].u_batch.batch_q.seq ^ tag_key;
+      assign closed_tag_expect = g_host[h].g_group[g].u_batch.record_q.seq ^ tag_key;
+
+      for (genvar k = 0; k < NUM_EPOCHS; k++) begin : g_slot_tag
+        assign slot_tag_expect[k] = ring_q[k].seq ^ tag_key;
+      end
+`else
+      logic [FLUSH_TAG_W-1:0] tag_table[2**FLUSH_SEQ_W];
+
+      always_ff @(posedge clk) begin
+        if (insert) begin
+          tag_table[insert_flush.seq] <= op_seen_q.tag;
+        end
+      end
+
+      assign record_tag_expect = tag_table[flush_outbound_rec[h].seq];
+      assign batch_tag_expect  = tag_table[g_host[h].g_group[g].u_batch.batch_q.seq];
+      assign closed_tag_expect = tag_table[g_host[h].g_group[g].u_batch.record_q.seq];
+
+      for (genvar k = 0; k < NUM_EPOCHS; k++) begin : g_slot_tag
+        assign slot_tag_expect[k] = tag_table[ring_q[k].seq];
+      end
+`endif
 
       // tracker epoch state, as its contract allows it to move
       assign oldest = tracker_current_q - EPOCH_W'(tracker_pending_q);
@@ -402,8 +429,7 @@ module gdv_flush_prop
                  flush_outbound_rec[h].seq, run_q[0].last_seq) && seq_after(
                  flush_outbound_rec[h].seq, covered_seq_q)))
       `GDV_PROVE(record_tag,
-                 !CHECK_TAGS || !record_taken
-                 || (flush_outbound_rec[h].tag == (flush_outbound_rec[h].seq ^ tag_key)))
+                 !record_taken || (flush_outbound_rec[h].tag == record_tag_expect))
       `GDV_PROVE(run_room,
                  !batch_join || (run_count_q < RUN_COUNT_W'(RUNS)) || (run_q[run_count_q-1'b1].err == status_err))
       `GDV_PROVE(head_progress, wait_q < WAIT_W'(PROGRESS_BOUND))
@@ -438,6 +464,16 @@ module gdv_flush_prop
                  && (g_host[h].g_group[g].u_ring.clear_pending_q == clear_pending_q)
                  && (g_host[h].g_group[g].u_ring.err_after_clear_q == err_after_clear_q)
                  && (!clear_pending_q || (g_host[h].g_group[g].u_ring.clear_seq_q == clear_seq_q)))
+      `GDV_PROVE(inv_record_tags,
+                 (!g_host[h].g_group[g].u_batch.open_q
+                  || (g_host[h].g_group[g].u_batch.batch_q.tag == batch_tag_expect))
+                 && (!g_host[h].g_group[g].u_batch.record_valid_q
+                     || (g_host[h].g_group[g].u_batch.record_q.tag == closed_tag_expect))
+                 && (!flush_outbound_rec_valid[h] || (flush_outbound_rec[h].group != GROUP_W'(g))
+                     || (flush_outbound_rec[h].tag == record_tag_expect)))
+      `GDV_PROVE(inv_clear_head,
+                 g_host[h].g_group[g].u_ring.clear_at_head_q
+                 == (clear_pending_q && (clear_seq_q == seq_done_q + 1'b1)))
       `GDV_PROVE(inv_clear_ahead, !clear_pending_q || seq_after(clear_seq_q, seq_done_q))
 
       for (genvar e = 0; e < NUM_EPOCHS; e++) begin : g_shadow_slot
@@ -453,7 +489,7 @@ module gdv_flush_prop
         `GDV_PROVE(inv_slot_entry,
                    !held || ((g_host[h].g_group[g].u_ring.entry_q[e].sync == flush.sync)
                    && (g_host[h].g_group[g].u_ring.entry_q[e].rd_slot == flush.rd_slot)
-                   && (!CHECK_TAGS || (g_host[h].g_group[g].u_ring.entry_q[e].tag == (flush.seq ^ tag_key)))
+                   && (g_host[h].g_group[g].u_ring.entry_q[e].tag == slot_tag_expect[age])
                    && (g_host[h].g_group[g].u_ring.stale_q[e] == flush.stale)))
       end
     end

@@ -3,7 +3,9 @@
 module gdv_wr_tracker_prop
   import gdv_pkg::*;
   import gdv_tracker_pkg::*;
-(
+#(
+    parameter int unsigned READ_BOUND = 3
+) (
     input logic clk,
     input logic rst_n,
     input logic [NUM_HOSTS-1:0] ingress_tracker_seg_valid,
@@ -36,7 +38,12 @@ module gdv_wr_tracker_prop
     input seg_t s2_seg_q,
     input logic [NUM_HOSTS-1:0] retire_drop,
     input logic [NUM_HOSTS-1:0][WR_TRK_W-1:0] retire_index,
-    input wr_state_t [NUM_HOSTS-1:0] retire_state
+    input wr_state_t [NUM_HOSTS-1:0] retire_state,
+    input logic [NUM_HOSTS-1:0] sched_tracker_ar_afull,
+    input logic tracker_regs_op_valid,
+    input reg_op_t tracker_regs_op,
+    input logic s2_hit_q,
+    input logic [NUM_HOSTS-1:0][WR_SEQ_W-1:0] alloc_seq_q
 );
 
   localparam int unsigned FIFO_COUNT_W = $clog2(WR_CAP + 1);
@@ -45,6 +52,9 @@ module gdv_wr_tracker_prop
   localparam int unsigned STATE_W = $bits(wr_state_t);
   localparam int unsigned LINE_STATE_W = LINE_HASH_W + LINE_BANKS;
   localparam int unsigned SHADOW_STATE_W = STATE_W - LINE_STATE_W;
+  localparam int unsigned HELD_COUNT_W = $clog2(HELD_READ_DEPTH + 1);
+  localparam int unsigned LANE_W = BLOCK_LSB - BEAT_LSB;
+  localparam int unsigned READ_WAIT_W = 3;
 
   typedef struct packed {
     logic [WR_TRK_W-1:0] tracker;
@@ -213,6 +223,9 @@ module gdv_wr_tracker_prop
   `GDV_ASSUME(drop_in_order, !sched_tracker_drop_valid || (drop_hit != '0))
 
   // stage 2 carries the accepted segment
+  `GDV_PROVE(accept_one,
+             ((tracker_ingress_seg_ready & (tracker_ingress_seg_ready - 1'b1)) == '0)
+             && ((tracker_ingress_seg_ready & ~ingress_tracker_seg_valid) == '0))
   `GDV_PROVE(aw_from_stage,
              tracker_sched_aw_valid == (accept_valid_q && (accept_seg_q.op == SEG_WRITE)))
   `GDV_PROVE(
@@ -224,6 +237,245 @@ module gdv_wr_tracker_prop
   `GDV_PROVE(
       flush_op_fields,
       !tracker_flush_op_valid || ((tracker_flush_op.host == accept_host_q) && (tracker_flush_op.group == accept_seg_q.group) && (tracker_flush_op.op == accept_seg_q.op)))
+
+  `GDV_PROVE(regs_op_from_stage,
+             tracker_regs_op_valid == (accept_valid_q && (accept_seg_q.op inside {SEG_REG_WRITE, SEG_REG_READ})))
+  `GDV_PROVE(regs_op_fields,
+             !tracker_regs_op_valid || ((tracker_regs_op.host == accept_host_q)
+             && (tracker_regs_op.write == (accept_seg_q.op == SEG_REG_WRITE))
+             && (tracker_regs_op.offset == accept_seg_q.reg_offset) && (tracker_regs_op.wdata == accept_seg_q.reg_wdata)
+             && (tracker_regs_op.rd_slot == accept_seg_q.rd_slot)
+             && (tracker_regs_op.barrier == retired_q[accept_host_q] + WR_SEQ_W'(count_q[accept_host_q]))))
+
+  // reads leave on ar exactly once, a held read only after every earlier write of its host
+  function automatic logic [SEG_ROW_W-1:0] row_span(input seg_t seg);
+    logic [LANE_W:0] first;
+    logic [LANE_W:0] last;
+    first = {1'b0, seg.addr[BLOCK_LSB-1:BEAT_LSB]};
+    last  = first + (LANE_W + 1)'(seg.beats);
+    return SEG_ROW_W'((last >> (ROW_LSB - BEAT_LSB)) - (first >> (ROW_LSB - BEAT_LSB)));
+  endfunction
+
+  logic [NUM_RD_TRACKERS-1:0] read_wait_q;
+  ar_seg_t [NUM_RD_TRACKERS-1:0] read_ar_q;
+  logic [NUM_RD_TRACKERS-1:0][FIFO_COUNT_W-1:0] read_ahead_q;
+  logic [NUM_HOSTS-1:0][HELD_READ_DEPTH-1:0][RD_TRK_W-1:0] held_q;
+  logic [NUM_HOSTS-1:0][HELD_COUNT_W-1:0] held_count_q;
+  logic [NUM_HOSTS-1:0][READ_WAIT_W-1:0] release_wait_q;
+  logic read_alloc;
+  logic read_clean;
+  logic read_release;
+  ar_seg_t read_ar;
+
+  assign read_alloc = accept_valid_q && (accept_seg_q.op == SEG_READ);
+  assign read_clean = read_alloc && !s2_hit_q;
+  assign read_release = tracker_sched_ar_valid && !read_clean;
+  assign read_ar.host = accept_host_q;
+  assign read_ar.addr = {accept_seg_q.addr[MEM_ADDR_W-1:ROW_LSB], ROW_LSB'(0)};
+  assign read_ar.rows = row_span(accept_seg_q);
+  assign read_ar.tracker = tracker_route_rd_alloc.tracker;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_wait_q  <= '0;
+      read_ar_q    <= '0;
+      read_ahead_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NUM_RD_TRACKERS; t++) begin
+        if (read_wait_q[t] && pop[read_ar_q[t].host] && (read_ahead_q[t] != '0)) begin
+          read_ahead_q[t] <= read_ahead_q[t] - 1'b1;
+        end
+      end
+      if (read_release) begin
+        read_wait_q[tracker_sched_ar.tracker] <= 1'b0;
+      end
+      if (read_alloc && s2_hit_q) begin
+        read_wait_q[read_ar.tracker]  <= 1'b1;
+        read_ar_q[read_ar.tracker]    <= read_ar;
+        read_ahead_q[read_ar.tracker] <= count_q[accept_host_q] - FIFO_COUNT_W'(pop[accept_host_q]);
+      end
+    end
+  end
+
+  `GDV_PROVE(read_alloc_from_stage,
+             (tracker_route_rd_alloc_valid == read_alloc)
+             && (!read_alloc || ((tracker_route_rd_alloc.host == accept_host_q)
+             && (tracker_route_rd_alloc.slot == accept_seg_q.rd_slot)
+             && (tracker_route_rd_alloc.first_beat == accept_seg_q.addr[BLOCK_LSB-1:BEAT_LSB])
+             && (tracker_route_rd_alloc.beats == accept_seg_q.beats) && (tracker_route_rd_alloc.seg_last == accept_seg_q.last)
+             && (tracker_route_rd_alloc.window == accept_seg_q.window))))
+  `GDV_PROVE(read_alloc_unowned, !read_alloc || !rd_live_q[tracker_route_rd_alloc.tracker])
+  `GDV_PROVE(read_clean_issue, !read_clean || (tracker_sched_ar_valid && (tracker_sched_ar == read_ar)))
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_held
+    logic held_push;
+    logic held_pop;
+    logic release_due;
+    logic [HELD_READ_DEPTH-1:0][RD_TRK_W-1:0] held_d;
+    logic [HELD_COUNT_W-1:0] held_count_d;
+
+    assign held_push = read_alloc && s2_hit_q && (accept_host_q == HOST_W'(h));
+    assign held_pop  = read_release && (tracker_sched_ar.host == HOST_W'(h));
+
+    always_comb begin
+      held_d       = held_q[h];
+      held_count_d = held_count_q[h];
+      if (held_pop) begin
+        for (int unsigned k = 0; k + 1 < HELD_READ_DEPTH; k++) begin
+          held_d[k] = held_d[k+1];
+        end
+        held_count_d = held_count_d - 1'b1;
+      end
+      if (held_push) begin
+        held_d[held_count_d] = read_ar.tracker;
+        held_count_d         = held_count_d + 1'b1;
+      end
+    end
+
+    // the oldest held read is due once its writes have retired and no ar queue is nearly full
+    assign release_due = (held_count_q[h] != '0) && (read_ahead_q[held_q[h][0]] == '0)
+                      && (sched_tracker_ar_afull == '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q[h]         <= '0;
+        held_count_q[h]   <= '0;
+        release_wait_q[h] <= '0;
+      end else begin
+        held_q[h]         <= held_d;
+        held_count_q[h]   <= held_count_d;
+        release_wait_q[h] <= (release_due && !held_pop) ? release_wait_q[h] + 1'b1 : '0;
+      end
+    end
+
+    `GDV_PROVE(held_room,
+               !held_push || ((held_count_q[h] - HELD_COUNT_W'(held_pop)) < HELD_COUNT_W'(HELD_READ_DEPTH)))
+    `GDV_PROVE(held_release,
+               !held_pop || ((held_count_q[h] != '0) && (tracker_sched_ar.tracker == held_q[h][0])
+               && read_wait_q[tracker_sched_ar.tracker] && (tracker_sched_ar == read_ar_q[tracker_sched_ar.tracker])
+               && (read_ahead_q[tracker_sched_ar.tracker] == '0)))
+    `GDV_PROVE(read_progress, release_wait_q[h] < READ_WAIT_W'(READ_BOUND))
+
+    // held read queue against the shadow
+    logic held_match;
+    logic [RD_TRK_W-1:0] held_tracker;
+    logic [$clog2(HELD_READ_DEPTH)-1:0] held_slot;
+
+    always_comb begin
+      held_match   = 1'b1;
+      held_tracker = '0;
+      held_slot    = '0;
+      for (int unsigned k = 0; k < HELD_READ_DEPTH; k++) begin
+        held_slot    = g_host[h].u_held_reads.rd_ptr_q + $bits(held_slot)'(k);
+        held_tracker = held_q[h][k];
+        if (HELD_COUNT_W'(k) < held_count_q[h]) begin
+          if (!g_host[h].u_held_reads.valid_q[held_slot] || !read_wait_q[held_tracker]
+              || (g_host[h].u_held_reads.entry_q[held_slot].ar != read_ar_q[held_tracker])
+              || (read_ar_q[held_tracker].tracker != held_tracker) || (read_ar_q[held_tracker].host != HOST_W'(h))
+              || (g_host[h].u_held_reads.reached_q[held_slot] != (read_ahead_q[held_tracker] == '0))
+              || (read_ahead_q[held_tracker] > count_q[h])
+              || ((read_ahead_q[held_tracker] != '0) && (g_host[h].u_held_reads.entry_q[held_slot].barrier
+                  != retired_q[h] + WR_SEQ_W'(read_ahead_q[held_tracker])))
+              || !rd_live_q[held_tracker] || rd_issued_q[held_tracker] || (rd_host_q[held_tracker] != HOST_W'(h))) begin
+            held_match = 1'b0;
+          end
+        end else if (g_host[h].u_held_reads.valid_q[held_slot]) begin
+          held_match = 1'b0;
+        end
+      end
+    end
+
+    `GDV_PROVE(inv_held_queue,
+               held_match && (held_count_q[h] <= HELD_COUNT_W'(HELD_READ_DEPTH))
+               && (g_host[h].u_held_reads.wr_ptr_q
+                   == g_host[h].u_held_reads.rd_ptr_q + $bits(held_slot)'(held_count_q[h]))
+               && (g_host[h].u_held_reads.count_ahead_q
+                   == held_count_q[h] + HELD_COUNT_W'(read_alloc && s2_hit_q && (accept_host_q == HOST_W'(h)))))
+  end
+
+  // a waiting read is held by exactly one host queue
+  logic [NUM_RD_TRACKERS-1:0] held_listed;
+  logic                       held_distinct;
+
+  always_comb begin
+    held_listed   = '0;
+    held_distinct = 1'b1;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      for (int unsigned k = 0; k < HELD_READ_DEPTH; k++) begin
+        if (HELD_COUNT_W'(k) < held_count_q[h]) begin
+          if (held_listed[held_q[h][k]]) begin
+            held_distinct = 1'b0;
+          end
+          held_listed[held_q[h][k]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  `GDV_PROVE(inv_held_listed,
+             held_distinct && (held_listed == read_wait_q) && ((rd_issued_q & ~rd_live_q) == '0))
+
+  // read pool free list against the live reads
+  localparam int unsigned RD_COUNT_W = $clog2(NUM_RD_TRACKERS + 1);
+  logic [NUM_RD_TRACKERS-1:0] rd_listed;
+  logic                       rd_listed_distinct;
+  logic [     RD_COUNT_W-1:0] rd_listed_count;
+
+  always_comb begin
+    rd_listed          = '0;
+    rd_listed_distinct = 1'b1;
+    rd_listed_count    = u_rd_pool.free_count_q;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      if (u_rd_pool.push_valid_q[h]) begin
+        if (rd_listed[u_rd_pool.push_index_q[h]]) begin
+          rd_listed_distinct = 1'b0;
+        end
+        rd_listed[u_rd_pool.push_index_q[h]] = 1'b1;
+        rd_listed_count = rd_listed_count - 1'b1;
+      end
+    end
+    for (int unsigned j = 0; j < NUM_RD_TRACKERS; j++) begin
+      if (RD_COUNT_W'(j) < rd_listed_count) begin
+        if (rd_listed[u_rd_pool.list_q[RD_TRK_W'(u_rd_pool.rd_ptr_q+RD_TRK_W'(j))]]) begin
+          rd_listed_distinct = 1'b0;
+        end
+        rd_listed[u_rd_pool.list_q[RD_TRK_W'(u_rd_pool.rd_ptr_q+RD_TRK_W'(j))]] = 1'b1;
+      end
+    end
+  end
+
+  `GDV_PROVE(inv_rd_pool_partition,
+             rd_listed_distinct && (rd_live_q == ~rd_listed)
+             && (u_rd_pool.wr_ptr_q == RD_TRK_W'(u_rd_pool.rd_ptr_q + rd_listed_count)))
+
+  // read pool counts and flags, the read in stage 2 included
+  logic [NUM_HOSTS-1:0][RD_COUNT_W-1:0] rd_live_count;
+  logic [NUM_HOSTS-1:0][RD_COUNT_W-1:0] rd_ahead;
+  logic [RD_COUNT_W-1:0] rd_spare;
+
+  always_comb begin
+    rd_spare = RD_COUNT_W'(NUM_RD_TRACKERS);
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      rd_live_count[h] = '0;
+      for (int unsigned t = 0; t < NUM_RD_TRACKERS; t++) begin
+        rd_live_count[h] = rd_live_count[h] + RD_COUNT_W'(rd_live_q[t] && (rd_host_q[t] == HOST_W'(h)));
+      end
+      rd_ahead[h] = rd_live_count[h] + RD_COUNT_W'(read_alloc && (accept_host_q == HOST_W'(h)));
+      rd_spare = rd_spare - ((rd_ahead[h] > RD_COUNT_W'(RD_RESERVE)) ? rd_ahead[h] : RD_COUNT_W'(RD_RESERVE));
+    end
+  end
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_rd_pool
+    `GDV_PROVE(inv_rd_pool_flags,
+               (u_rd_pool.host_count_q[h] == rd_live_count[h]) && (rd_ahead[h] <= RD_COUNT_W'(RD_CAP))
+               && (u_rd_pool.below_cap_q[h] == (rd_ahead[h] < RD_COUNT_W'(RD_CAP)))
+               && (u_rd_pool.below_reserve_q[h] == (rd_ahead[h] < RD_COUNT_W'(RD_RESERVE)))
+               && (u_rd_pool.above_reserve_q[h] == (rd_ahead[h] > RD_COUNT_W'(RD_RESERVE))))
+  end
+
+  `GDV_PROVE(inv_rd_pool_spare,
+             (u_rd_pool.spare_q == rd_spare) && (u_rd_pool.shared_q == (rd_spare != '0))
+             && (u_rd_pool.free_count_q == RD_COUNT_W'(NUM_RD_TRACKERS) - RD_COUNT_W'($countones(rd_live_q))))
 
   // write trackers of every host
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_shadow_host
@@ -333,6 +585,7 @@ module gdv_wr_tracker_prop
     `GDV_PROVE(alloc_exclusive, !push[h] || exclusive)
     `GDV_PROVE(alloc_cap, !push[h] || pop[h] || (count_q[h] < FIFO_COUNT_W'(WR_CAP)))
     `GDV_PROVE(retire_seq_count, tracker_regs_retire_seq[h] == retired_q[h])
+    `GDV_PROVE(inv_alloc_seq, alloc_seq_q[h] == retired_q[h] + WR_SEQ_W'(count_q[h]))
     `GDV_PROVE(pool_host_count, u_wr_pool.host_count_q[h] == POOL_COUNT_W'(count_q[h]))
 
     // write order state against the shadow, which the induction needs
@@ -357,6 +610,10 @@ module gdv_wr_tracker_prop
               != shadow_state(
                   fifo_q[h][k]
               )) begin
+            links_match = 1'b0;
+          end
+          if (u_wr_order.u_drop_ram.mem_q[fifo_q[h][k].tracker][STATE_W-1:LINE_STATE_W]
+              != shadow_state(fifo_q[h][k])) begin
             links_match = 1'b0;
           end
           if (fifo_q[h][k].dropped && (FIFO_COUNT_W'(k) >= issued_q[h])) begin
@@ -393,6 +650,14 @@ module gdv_wr_tracker_prop
                !u_wr_order.head_valid_q[h] || ((count_q[h] != '0)
                && (u_wr_order.head_state_q[h][STATE_W-1:LINE_STATE_W] == shadow_state(
                head[h]))))
+    `GDV_PROVE(inv_head_one,
+               (32'(u_wr_order.head_valid_q[h]) + 32'(u_wr_order.inflight_q[h]) + 32'(u_wr_order.refill_q[h]))
+               == 32'(count_q[h] != '0))
+    `GDV_PROVE(inv_head_link,
+               (count_q[h] < FIFO_COUNT_W'(2)) || (u_wr_order.link_q[h] == fifo_q[h][1].tracker))
+    `GDV_PROVE(inv_head_refill,
+               !u_wr_order.refill_q[h]
+               || (u_wr_order.drop_rd_data[STATE_W-1:LINE_STATE_W] == shadow_state(head[h])))
     `GDV_PROVE(inv_head_fetch,
                !u_wr_order.inflight_q[h] || ((count_q[h] != '0) && !u_wr_order.head_valid_q[h]
                && (u_wr_order.ram_rd_data[STATE_W-1:LINE_STATE_W] == shadow_state(
@@ -431,6 +696,8 @@ module gdv_wr_tracker_prop
                  !(push[h] && tracker_sched_aw.persistent && (accept_seg_q.group == GROUP_W'(g)))
                  || (pending_q[h][g] < PENDING_W'(NUM_EPOCHS)))
       `GDV_PROVE(grp_err_on_fail, tracker_flush_grp_err_set[h][g] == grp_err_expect)
+      `GDV_PROVE(grp_err_with_busy, !tracker_flush_grp_err_set[h][g] || (tracker_flush_epoch_busy[h][g] != '0))
+      `GDV_PROVE(epoch_drained, (count_q[h] != '0) || (g_host[h].u_epoch_table.count_q[g] == '0))
       `GDV_PROVE(epoch_pointer, g_host[h].u_epoch_table.current_q[g] == current_q[h][g])
       `GDV_PROVE(inv_epoch_pending,
                  (g_host[h].u_epoch_table.pending_q[g] == pending_q[h][g])
@@ -464,6 +731,7 @@ module gdv_wr_tracker_prop
 
         `GDV_PROVE(epoch_count, g_host[h].u_epoch_table.count_q[g][e] == epoch_count_q[h][g][e])
         `GDV_PROVE(epoch_no_wrap, epoch_count_q[h][g][e] <= EPOCH_COUNT_W'(WR_CAP))
+        `GDV_PROVE(epoch_no_underflow, !dec || (epoch_count_q[h][g][e] != '0))
         `GDV_PROVE(epoch_busy, tracker_flush_epoch_busy[h][g][e] == (epoch_count_q[h][g][e] != '0))
         `GDV_PROVE(epoch_err, tracker_flush_epoch_err[h][g][e] == epoch_err_q[h][g][e])
 
