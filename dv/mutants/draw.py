@@ -474,6 +474,13 @@ def shuffle(lines, seed):
     return done.stdout.splitlines()
 
 
+def used_ids(table_path):
+    """ids of every row the table has ever held, so that a removed row's id is not given again"""
+    log = subprocess.run(["git", "-C", ROOT, "log", "-p", "--format=", "--", os.path.relpath(table_path, ROOT)],
+                         check=True, capture_output=True, text=True).stdout
+    return [int(found) for found in re.findall(r"^[-+ ]   \* - (\d\d)$", log, re.M)]
+
+
 def regression_seeds():
     seeds = {}
     with open(os.path.join(ROOT, "dv", "tests", "cases", "regression.list")) as handle:
@@ -623,7 +630,7 @@ def draw(arguments):
     for row in table:
         uses[row["Operator"]] = uses.get(row["Operator"], 0) + 1
     seeds = regression_seeds()
-    next_id = max([int(row["Id"]) for row in table], default=0) + 1
+    next_id = max([int(row["Id"]) for row in table] + used_ids(arguments.table), default=0) + 1
     chosen.sort(key=lambda entry: (UNITS.index(entry[0]), entry[1], entry[2]))
     for unit, path, number, line, kind, applicable, nonblocking in chosen:
         operator = min(applicable, key=lambda name: (uses[name], OPERATORS.index(name)))

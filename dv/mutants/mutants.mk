@@ -64,10 +64,9 @@ mutant-unit-build:
 	  -j $(JOBS) -Mdir $(BUILD)/unit/$(MUTANT_TB) -o tb
 
 # survivors proved equivalent, each by its own eqy file over the files that it names
-MUTANT_EQUIV_IDS := 02 30 33
+MUTANT_EQUIV_IDS := 02 30
 MUTANT_EQUIV_FILES_02 := rtl/gdv_pkg.sv rtl/gdv_ingress_pkg.sv rtl/gdv_ingress_lookup.sv
 MUTANT_EQUIV_FILES_30 := rtl/gdv_pkg.sv rtl/gdv_fifo.sv rtl/gdv_outbound_pkg.sv rtl/gdv_outbound_port.sv
-MUTANT_EQUIV_FILES_33 := rtl/gdv_pkg.sv rtl/gdv_rr_arb.sv rtl/gdv_drr.sv
 MUTANT_EQUIV_DIR := $(BUILD)/mutants/equiv
 
 .PHONY: mutant-equiv
