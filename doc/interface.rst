@@ -370,13 +370,15 @@ address is looked up, and a burst never leaves the 4 KiB page of its start.
 
 An access that matches no window is refused with cause 1 (miss). A write through a window without the write
 permission, or a read through a window without the read permission, is refused with cause 2 (permission). The
-enable is sampled once, in the cycle the lookup ends, and a burst that passed its lookup completes with that window's
-translation, attributes and group even if the window is disabled meanwhile.
+request hits a window only if the window is enabled in every cycle from the cycle after the address handshake to the
+cycle the lookup ends, and a burst that passed its lookup completes with that window's translation, attributes and
+group even if the window is disabled meanwhile. A window enabled while a request is in its lookup is therefore a miss
+for that request, because its compare may have been made against the settings the window had while disabled.
 
 The lookup ends two cycles after the address handshake, or three cycles for a read whose AR handshake falls in the
 same cycle as an AW. While the host's stream or W queue is full, the request waits in the lookup and samples the enable
 again in every cycle, so its lookup can end any number of cycles after the handshake. A window that is disabled during
-that wait turns the request into a miss.
+that wait turns the request into a miss, even if it is enabled again before the lookup ends.
 
 Writes
 ~~~~~~
@@ -1021,8 +1023,8 @@ Where requests meet
        each write reaches the register file. Host register operations pass the ordering point one per cycle, so writes
        that several hosts issue in one cycle reach it in the ordering point's order, not together.
    * - Window enable changed while requests are looked up
-     - A request sees the enable as it stood in the cycle its lookup ended, which is later than usual while the host's
-       stream is full.
+     - A request hits the window only if it was enabled in every cycle of the lookup, which lasts longer than usual
+       while the host's stream is full. An enable that rises or falls during the lookup gives a miss.
    * - WIN_CLR_EN against a burst in progress
      - A burst that passed lookup completes with the old translation and is counted in WIN_BUSY until it finishes.
    * - Fault pushed and popped in one cycle on a full queue
@@ -1079,7 +1081,8 @@ setting OUT_MISS. Transfers already issued on the outbound master complete there
 At the clock edge that ends the fall cycle, host h's register file returns to its reset values, except GRP_ERR and the
 sequence numbers. The fault queue is emptied, and DB_MASK and every MSI-X vector become masked. The scratchpads, the
 windows and the management file keep their contents. A peer that rings host h while its link is down sets DB bits, which
-raise the doorbell vector once the new driver unmasks them.
+raise the doorbell vector once the new driver unmasks them. A DB_SET that reaches host h's register file in the fall
+cycle itself is cleared by that reset.
 
 Host h is accepted again from the cycle after ``host_link_up[h]`` rises. A transfer whose handshake falls in the rise
 cycle is still answered as during the link-down.
@@ -1123,8 +1126,8 @@ Limits
        the combined W and R rate. Every read needs a free entry in the held-read queue, and a held read that is
        released delays the reads of every host by one cycle.
    * - Firmware
-     - Each direction holds 8 distinct firmware IDs and 16 bursts in flight. Further bursts wait at the address
-       handshake.
+     - Each direction holds 8 distinct firmware IDs and 16 bursts in flight. Up to four further bursts are accepted
+       into the window lookup and wait there, and the ones after them wait at the address handshake.
    * - MSI-X
      - At most one message every two cycles per host.
 
