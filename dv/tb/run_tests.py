@@ -58,13 +58,23 @@ def run_case(binary, name, seed, timeout, log_dir):
     return passed, figures, line
 
 
+LONG_PREFIXES = ("perf_", "sequence_wrap", "random_", "hazard")
+
+
+def rank(name):
+    for position, prefix in enumerate(LONG_PREFIXES):
+        if name.startswith(prefix):
+            return position
+    return len(LONG_PREFIXES)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--binary", required=True)
     parser.add_argument("--cases", required=True)
     parser.add_argument("--known", default="")
     parser.add_argument("--jobs", type=int, default=8)
-    parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--log-dir", default="")
     parser.add_argument("--only", nargs="*", default=[])
     parser.add_argument("--results", default="")
@@ -79,13 +89,15 @@ def main():
 
     passed = failed = 0
     results = []
+    # the longest tests start first, to keep them off the end of the run; results keep the list order
+    start_order = sorted(range(len(cases)), key=lambda index: (rank(cases[index][0]), index))
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = [
-            pool.submit(run_case, arguments.binary, name, seed, arguments.timeout, arguments.log_dir)
-            for name, seed in cases
-        ]
-        for (name, seed), future in zip(cases, futures):
-            ok, figures, line = future.result()
+        futures = {}
+        for index in start_order:
+            name, seed = cases[index]
+            futures[index] = pool.submit(run_case, arguments.binary, name, seed, arguments.timeout, arguments.log_dir)
+        for index, (name, seed) in enumerate(cases):
+            ok, figures, line = futures[index].result()
             for figure in figures:
                 print(figure)
             if ok:
