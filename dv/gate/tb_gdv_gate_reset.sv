@@ -1,0 +1,324 @@
+module tb_gdv_gate_reset;
+  import gdv_pkg::*;
+
+  localparam int unsigned RESET_CYCLES = 8;
+  localparam int unsigned SETTLE_CYCLES = 4;
+  localparam int unsigned CHECK_CYCLES = 16;
+
+  logic                                            clk;
+  logic                                            rst_n;
+  logic        [   NUM_HOSTS-1:0]                  host_link_up;
+  logic        [   NUM_HOSTS-1:0]                  hin_awvalid;
+  logic        [   NUM_HOSTS-1:0]                  hin_awready;
+  logic        [   NUM_HOSTS-1:0][  HOST_ID_W-1:0] hin_awid;
+  logic        [   NUM_HOSTS-1:0][HOST_ADDR_W-1:0] hin_awaddr;
+  logic        [   NUM_HOSTS-1:0][  AXI_LEN_W-1:0] hin_awlen;
+  logic        [   NUM_HOSTS-1:0][ AXI_SIZE_W-1:0] hin_awsize;
+  logic        [   NUM_HOSTS-1:0][AXI_BURST_W-1:0] hin_awburst;
+  logic        [   NUM_HOSTS-1:0][HOST_USER_W-1:0] hin_awuser;
+  logic        [   NUM_HOSTS-1:0]                  hin_wvalid;
+  logic        [   NUM_HOSTS-1:0]                  hin_wready;
+  logic        [   NUM_HOSTS-1:0][HOST_DATA_W-1:0] hin_wdata;
+  logic        [   NUM_HOSTS-1:0][HOST_STRB_W-1:0] hin_wstrb;
+  logic        [   NUM_HOSTS-1:0]                  hin_wlast;
+  logic        [   NUM_HOSTS-1:0]                  hin_bvalid;
+  logic        [   NUM_HOSTS-1:0]                  hin_bready;
+  logic        [   NUM_HOSTS-1:0][  HOST_ID_W-1:0] hin_bid;
+  logic        [   NUM_HOSTS-1:0][ AXI_RESP_W-1:0] hin_bresp;
+  logic        [   NUM_HOSTS-1:0]                  hin_arvalid;
+  logic        [   NUM_HOSTS-1:0]                  hin_arready;
+  logic        [   NUM_HOSTS-1:0][  HOST_ID_W-1:0] hin_arid;
+  logic        [   NUM_HOSTS-1:0][HOST_ADDR_W-1:0] hin_araddr;
+  logic        [   NUM_HOSTS-1:0][  AXI_LEN_W-1:0] hin_arlen;
+  logic        [   NUM_HOSTS-1:0][ AXI_SIZE_W-1:0] hin_arsize;
+  logic        [   NUM_HOSTS-1:0][AXI_BURST_W-1:0] hin_arburst;
+  logic        [   NUM_HOSTS-1:0][HOST_USER_W-1:0] hin_aruser;
+  logic        [   NUM_HOSTS-1:0]                  hin_rvalid;
+  logic        [   NUM_HOSTS-1:0]                  hin_rready;
+  logic        [   NUM_HOSTS-1:0][  HOST_ID_W-1:0] hin_rid;
+  logic        [   NUM_HOSTS-1:0][HOST_DATA_W-1:0] hin_rdata;
+  logic        [   NUM_HOSTS-1:0][ AXI_RESP_W-1:0] hin_rresp;
+  logic        [   NUM_HOSTS-1:0]                  hin_rlast;
+  logic        [   NUM_HOSTS-1:0]                  hout_awvalid;
+  logic        [   NUM_HOSTS-1:0]                  hout_awready;
+  logic        [   NUM_HOSTS-1:0][HOST_M_ID_W-1:0] hout_awid;
+  logic        [   NUM_HOSTS-1:0][HOST_ADDR_W-1:0] hout_awaddr;
+  logic        [   NUM_HOSTS-1:0][  AXI_LEN_W-1:0] hout_awlen;
+  logic        [   NUM_HOSTS-1:0][ AXI_SIZE_W-1:0] hout_awsize;
+  logic        [   NUM_HOSTS-1:0][AXI_BURST_W-1:0] hout_awburst;
+  logic        [   NUM_HOSTS-1:0]                  hout_wvalid;
+  logic        [   NUM_HOSTS-1:0]                  hout_wready;
+  logic        [   NUM_HOSTS-1:0][HOST_DATA_W-1:0] hout_wdata;
+  logic        [   NUM_HOSTS-1:0][HOST_STRB_W-1:0] hout_wstrb;
+  logic        [   NUM_HOSTS-1:0]                  hout_wlast;
+  logic        [   NUM_HOSTS-1:0]                  hout_bvalid;
+  logic        [   NUM_HOSTS-1:0]                  hout_bready;
+  logic        [   NUM_HOSTS-1:0][HOST_M_ID_W-1:0] hout_bid;
+  logic        [   NUM_HOSTS-1:0][ AXI_RESP_W-1:0] hout_bresp;
+  logic        [   NUM_HOSTS-1:0]                  hout_arvalid;
+  logic        [   NUM_HOSTS-1:0]                  hout_arready;
+  logic        [   NUM_HOSTS-1:0][HOST_M_ID_W-1:0] hout_arid;
+  logic        [   NUM_HOSTS-1:0][HOST_ADDR_W-1:0] hout_araddr;
+  logic        [   NUM_HOSTS-1:0][  AXI_LEN_W-1:0] hout_arlen;
+  logic        [   NUM_HOSTS-1:0][ AXI_SIZE_W-1:0] hout_arsize;
+  logic        [   NUM_HOSTS-1:0][AXI_BURST_W-1:0] hout_arburst;
+  logic        [   NUM_HOSTS-1:0]                  hout_rvalid;
+  logic        [   NUM_HOSTS-1:0]                  hout_rready;
+  logic        [   NUM_HOSTS-1:0][HOST_M_ID_W-1:0] hout_rid;
+  logic        [   NUM_HOSTS-1:0][HOST_DATA_W-1:0] hout_rdata;
+  logic        [   NUM_HOSTS-1:0][ AXI_RESP_W-1:0] hout_rresp;
+  logic        [   NUM_HOSTS-1:0]                  hout_rlast;
+  logic                                            mem_awvalid;
+  logic                                            mem_awready;
+  logic        [    MEM_ID_W-1:0]                  mem_awid;
+  logic        [  MEM_ADDR_W-1:0]                  mem_awaddr;
+  logic        [   AXI_LEN_W-1:0]                  mem_awlen;
+  logic        [  AXI_SIZE_W-1:0]                  mem_awsize;
+  logic        [ AXI_BURST_W-1:0]                  mem_awburst;
+  logic                                            mem_awuser;
+  logic                                            mem_wvalid;
+  logic                                            mem_wready;
+  logic        [  MEM_DATA_W-1:0]                  mem_wdata;
+  logic        [  MEM_STRB_W-1:0]                  mem_wstrb;
+  logic                                            mem_wlast;
+  logic                                            mem_bvalid;
+  logic                                            mem_bready;
+  logic        [    MEM_ID_W-1:0]                  mem_bid;
+  logic        [  AXI_RESP_W-1:0]                  mem_bresp;
+  logic                                            mem_arvalid;
+  logic                                            mem_arready;
+  logic        [    MEM_ID_W-1:0]                  mem_arid;
+  logic        [  MEM_ADDR_W-1:0]                  mem_araddr;
+  logic        [   AXI_LEN_W-1:0]                  mem_arlen;
+  logic        [  AXI_SIZE_W-1:0]                  mem_arsize;
+  logic        [ AXI_BURST_W-1:0]                  mem_arburst;
+  logic                                            mem_rvalid;
+  logic                                            mem_rready;
+  logic        [    MEM_ID_W-1:0]                  mem_rid;
+  logic        [  MEM_DATA_W-1:0]                  mem_rdata;
+  logic        [  AXI_RESP_W-1:0]                  mem_rresp;
+  logic                                            mem_rlast;
+  logic                                            fw_awvalid;
+  logic                                            fw_awready;
+  logic        [     FW_ID_W-1:0]                  fw_awid;
+  logic        [   FW_ADDR_W-1:0]                  fw_awaddr;
+  logic        [   AXI_LEN_W-1:0]                  fw_awlen;
+  logic        [  AXI_SIZE_W-1:0]                  fw_awsize;
+  logic        [ AXI_BURST_W-1:0]                  fw_awburst;
+  logic                                            fw_wvalid;
+  logic                                            fw_wready;
+  logic        [   FW_DATA_W-1:0]                  fw_wdata;
+  logic        [   FW_STRB_W-1:0]                  fw_wstrb;
+  logic                                            fw_wlast;
+  logic                                            fw_bvalid;
+  logic                                            fw_bready;
+  logic        [     FW_ID_W-1:0]                  fw_bid;
+  logic        [  AXI_RESP_W-1:0]                  fw_bresp;
+  logic                                            fw_arvalid;
+  logic                                            fw_arready;
+  logic        [     FW_ID_W-1:0]                  fw_arid;
+  logic        [   FW_ADDR_W-1:0]                  fw_araddr;
+  logic        [   AXI_LEN_W-1:0]                  fw_arlen;
+  logic        [  AXI_SIZE_W-1:0]                  fw_arsize;
+  logic        [ AXI_BURST_W-1:0]                  fw_arburst;
+  logic                                            fw_rvalid;
+  logic                                            fw_rready;
+  logic        [     FW_ID_W-1:0]                  fw_rid;
+  logic        [   FW_DATA_W-1:0]                  fw_rdata;
+  logic        [  AXI_RESP_W-1:0]                  fw_rresp;
+  logic                                            fw_rlast;
+  logic                                            apb_psel;
+  logic                                            apb_penable;
+  logic                                            apb_pwrite;
+  logic        [  APB_ADDR_W-1:0]                  apb_paddr;
+  logic        [  APB_DATA_W-1:0]                  apb_pwdata;
+  logic        [APB_DATA_W/8-1:0]                  apb_pstrb;
+  logic        [             2:0]                  apb_pprot;
+  logic                                            apb_pready;
+  logic        [  APB_DATA_W-1:0]                  apb_prdata;
+  logic                                            apb_pslverr;
+
+  int unsigned                                     errors;
+  int unsigned                                     unknown_outputs;
+  int unsigned                                     unknown_bits;
+
+  gdv_top dut (.*);
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  task automatic check_known(input string phase, input string name, input bit unknown);
+    if (unknown) begin
+      errors++;
+      $error("%s: %s is unknown at %0t", phase, name, $time);
+    end
+  endtask
+
+  task automatic check_outputs(input string phase);
+    check_known(phase, "hin_awready", $isunknown(hin_awready));
+    check_known(phase, "hin_wready", $isunknown(hin_wready));
+    check_known(phase, "hin_bvalid", $isunknown(hin_bvalid));
+    check_known(phase, "hin_arready", $isunknown(hin_arready));
+    check_known(phase, "hin_rvalid", $isunknown(hin_rvalid));
+    check_known(phase, "hout_awvalid", $isunknown(hout_awvalid));
+    check_known(phase, "hout_wvalid", $isunknown(hout_wvalid));
+    check_known(phase, "hout_bready", $isunknown(hout_bready));
+    check_known(phase, "hout_arvalid", $isunknown(hout_arvalid));
+    check_known(phase, "hout_rready", $isunknown(hout_rready));
+    check_known(phase, "mem_awvalid", $isunknown(mem_awvalid));
+    check_known(phase, "mem_wvalid", $isunknown(mem_wvalid));
+    check_known(phase, "mem_bready", $isunknown(mem_bready));
+    check_known(phase, "mem_arvalid", $isunknown(mem_arvalid));
+    check_known(phase, "mem_rready", $isunknown(mem_rready));
+    check_known(phase, "fw_awready", $isunknown(fw_awready));
+    check_known(phase, "fw_wready", $isunknown(fw_wready));
+    check_known(phase, "fw_bvalid", $isunknown(fw_bvalid));
+    check_known(phase, "fw_arready", $isunknown(fw_arready));
+    check_known(phase, "fw_rvalid", $isunknown(fw_rvalid));
+    check_known(phase, "apb_pready", $isunknown(apb_pready));
+    check_known(phase, "apb_pslverr", $isunknown(apb_pslverr));
+  endtask
+
+  task automatic count_unknown(input string name, input int unsigned width, input int unsigned unknown);
+    if (unknown != 0) begin
+      unknown_outputs++;
+      unknown_bits += unknown;
+      $display("note: %s holds %0d unknown bits of %0d", name, unknown, width);
+    end
+  endtask
+
+  initial begin
+    // every register starts unknown, and only the ports are driven
+    rst_n = 1'b0;
+    host_link_up = '1;
+    hin_awvalid = '0;
+    hin_awid = '0;
+    hin_awaddr = '0;
+    hin_awlen = '0;
+    hin_awsize = '0;
+    hin_awburst = '0;
+    hin_awuser = '0;
+    hin_wvalid = '0;
+    hin_wdata = '0;
+    hin_wstrb = '0;
+    hin_wlast = '0;
+    hin_bready = '1;
+    hin_arvalid = '0;
+    hin_arid = '0;
+    hin_araddr = '0;
+    hin_arlen = '0;
+    hin_arsize = '0;
+    hin_arburst = '0;
+    hin_aruser = '0;
+    hin_rready = '1;
+    hout_awready = '1;
+    hout_wready = '1;
+    hout_bvalid = '0;
+    hout_bid = '0;
+    hout_bresp = '0;
+    hout_arready = '1;
+    hout_rvalid = '0;
+    hout_rid = '0;
+    hout_rdata = '0;
+    hout_rresp = '0;
+    hout_rlast = '0;
+    mem_awready = '1;
+    mem_wready = '1;
+    mem_bvalid = '0;
+    mem_bid = '0;
+    mem_bresp = '0;
+    mem_arready = '1;
+    mem_rvalid = '0;
+    mem_rid = '0;
+    mem_rdata = '0;
+    mem_rresp = '0;
+    mem_rlast = '0;
+    fw_awvalid = '0;
+    fw_awid = '0;
+    fw_awaddr = '0;
+    fw_awlen = '0;
+    fw_awsize = '0;
+    fw_awburst = '0;
+    fw_wvalid = '0;
+    fw_wdata = '0;
+    fw_wstrb = '0;
+    fw_wlast = '0;
+    fw_bready = '1;
+    fw_arvalid = '0;
+    fw_arid = '0;
+    fw_araddr = '0;
+    fw_arlen = '0;
+    fw_arsize = '0;
+    fw_arburst = '0;
+    fw_rready = '1;
+    apb_psel = '0;
+    apb_penable = '0;
+    apb_pwrite = '0;
+    apb_paddr = '0;
+    apb_pwdata = '0;
+    apb_pstrb = '0;
+    apb_pprot = '0;
+
+    repeat (RESET_CYCLES) @(negedge clk);
+    check_outputs("in reset");
+
+    rst_n = 1'b1;
+    repeat (SETTLE_CYCLES) @(negedge clk);
+    for (int cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
+      check_outputs($sformatf("cycle %0d after reset", SETTLE_CYCLES + cycle));
+      @(negedge clk);
+    end
+
+    // unknown data beside a known valid is legal, so it is only counted
+    count_unknown("hin_bid", $bits(hin_bid), $countbits(hin_bid, 1'bx, 1'bz));
+    count_unknown("hin_bresp", $bits(hin_bresp), $countbits(hin_bresp, 1'bx, 1'bz));
+    count_unknown("hin_rid", $bits(hin_rid), $countbits(hin_rid, 1'bx, 1'bz));
+    count_unknown("hin_rdata", $bits(hin_rdata), $countbits(hin_rdata, 1'bx, 1'bz));
+    count_unknown("hin_rresp", $bits(hin_rresp), $countbits(hin_rresp, 1'bx, 1'bz));
+    count_unknown("hin_rlast", $bits(hin_rlast), $countbits(hin_rlast, 1'bx, 1'bz));
+    count_unknown("hout_awid", $bits(hout_awid), $countbits(hout_awid, 1'bx, 1'bz));
+    count_unknown("hout_awaddr", $bits(hout_awaddr), $countbits(hout_awaddr, 1'bx, 1'bz));
+    count_unknown("hout_awlen", $bits(hout_awlen), $countbits(hout_awlen, 1'bx, 1'bz));
+    count_unknown("hout_awsize", $bits(hout_awsize), $countbits(hout_awsize, 1'bx, 1'bz));
+    count_unknown("hout_awburst", $bits(hout_awburst), $countbits(hout_awburst, 1'bx, 1'bz));
+    count_unknown("hout_wdata", $bits(hout_wdata), $countbits(hout_wdata, 1'bx, 1'bz));
+    count_unknown("hout_wstrb", $bits(hout_wstrb), $countbits(hout_wstrb, 1'bx, 1'bz));
+    count_unknown("hout_wlast", $bits(hout_wlast), $countbits(hout_wlast, 1'bx, 1'bz));
+    count_unknown("hout_arid", $bits(hout_arid), $countbits(hout_arid, 1'bx, 1'bz));
+    count_unknown("hout_araddr", $bits(hout_araddr), $countbits(hout_araddr, 1'bx, 1'bz));
+    count_unknown("hout_arlen", $bits(hout_arlen), $countbits(hout_arlen, 1'bx, 1'bz));
+    count_unknown("hout_arsize", $bits(hout_arsize), $countbits(hout_arsize, 1'bx, 1'bz));
+    count_unknown("hout_arburst", $bits(hout_arburst), $countbits(hout_arburst, 1'bx, 1'bz));
+    count_unknown("mem_awid", $bits(mem_awid), $countbits(mem_awid, 1'bx, 1'bz));
+    count_unknown("mem_awaddr", $bits(mem_awaddr), $countbits(mem_awaddr, 1'bx, 1'bz));
+    count_unknown("mem_awlen", $bits(mem_awlen), $countbits(mem_awlen, 1'bx, 1'bz));
+    count_unknown("mem_awsize", $bits(mem_awsize), $countbits(mem_awsize, 1'bx, 1'bz));
+    count_unknown("mem_awburst", $bits(mem_awburst), $countbits(mem_awburst, 1'bx, 1'bz));
+    count_unknown("mem_awuser", $bits(mem_awuser), $countbits(mem_awuser, 1'bx, 1'bz));
+    count_unknown("mem_wdata", $bits(mem_wdata), $countbits(mem_wdata, 1'bx, 1'bz));
+    count_unknown("mem_wstrb", $bits(mem_wstrb), $countbits(mem_wstrb, 1'bx, 1'bz));
+    count_unknown("mem_wlast", $bits(mem_wlast), $countbits(mem_wlast, 1'bx, 1'bz));
+    count_unknown("mem_arid", $bits(mem_arid), $countbits(mem_arid, 1'bx, 1'bz));
+    count_unknown("mem_araddr", $bits(mem_araddr), $countbits(mem_araddr, 1'bx, 1'bz));
+    count_unknown("mem_arlen", $bits(mem_arlen), $countbits(mem_arlen, 1'bx, 1'bz));
+    count_unknown("mem_arsize", $bits(mem_arsize), $countbits(mem_arsize, 1'bx, 1'bz));
+    count_unknown("mem_arburst", $bits(mem_arburst), $countbits(mem_arburst, 1'bx, 1'bz));
+    count_unknown("fw_bid", $bits(fw_bid), $countbits(fw_bid, 1'bx, 1'bz));
+    count_unknown("fw_bresp", $bits(fw_bresp), $countbits(fw_bresp, 1'bx, 1'bz));
+    count_unknown("fw_rid", $bits(fw_rid), $countbits(fw_rid, 1'bx, 1'bz));
+    count_unknown("fw_rdata", $bits(fw_rdata), $countbits(fw_rdata, 1'bx, 1'bz));
+    count_unknown("fw_rresp", $bits(fw_rresp), $countbits(fw_rresp, 1'bx, 1'bz));
+    count_unknown("fw_rlast", $bits(fw_rlast), $countbits(fw_rlast, 1'bx, 1'bz));
+    count_unknown("apb_prdata", $bits(apb_prdata), $countbits(apb_prdata, 1'bx, 1'bz));
+    $display("data outputs with unknown bits: %0d, %0d bits in all", unknown_outputs, unknown_bits);
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d unknown control outputs", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule
