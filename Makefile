@@ -1,5 +1,8 @@
 include tools/tools.mk
 include tools/synth.mk
+include tools/equiv.mk
+include tools/gate.mk
+include tools/pnr.mk
 
 RTL_LIST := rtl/gdv.f
 CHECKER_LIST := dv/checkers/checkers.f

@@ -22,7 +22,14 @@ SYNTH_MACRO_LIBS = $(addprefix $(SYNTH_LIB_DIR)/, \
   fakeram7_256x256.lib)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-SYNTH_REPORTS := slack.rpt paths.rpt endpoints.rpt groups.rpt estimate.rpt area.rpt cells.rpt results.rpt
+# the equivalence check wants the inner stages and registers that store the source value
+SYNTH_STAGES ?=
+SYNTH_SAME_POLARITY ?= 0
+
+# a unit synthesized alone may hold only some of the macros, or none
+SYNTH_CHECK_MACROS ?= $(if $(filter gdv_top,$(SYNTH_TOP)),$(SYNTH_MACRO_LIBS))
+
+SYNTH_REPORTS := slack.rpt paths.rpt endpoints.rpt margin.rpt groups.rpt estimate.rpt area.rpt cells.rpt results.rpt
 
 .PHONY: synth
 
@@ -40,7 +47,8 @@ synth:
 	@mkdir -p $(SYNTH_OUT)
 	@rm -f $(SYNTH_OUT)/synth.log $(SYNTH_OUT)/$(SYNTH_TOP).v $(addprefix $(SYNTH_OUT)/,$(SYNTH_REPORTS))
 	@echo "synth: $(SYNTH_TOP) at the slow corner, log in $(SYNTH_OUT)/synth.log"
-	@TMPDIR=/tmp $(SYNTH_TOOL) tools/synth.tcl $(SYNTH_TOP) $(SYNTH_LIST) $(SYNTH_SDC) $(SYNTH_OUT) \
+	@TMPDIR=/tmp SYNTH_STAGES=$(abspath $(SYNTH_STAGES)) SYNTH_SAME_POLARITY=$(SYNTH_SAME_POLARITY) \
+	  $(SYNTH_TOOL) tools/synth.tcl $(SYNTH_TOP) $(SYNTH_LIST) $(SYNTH_SDC) $(SYNTH_OUT) \
 	  $(SYNTH_THREADS) "$(SYNTH_DONT_USE)" $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) \
 	  > $(SYNTH_OUT)/synth.log 2>&1 || { tail -n 20 $(SYNTH_OUT)/synth.log; exit 1; }
 	@! grep -E '\[SDC-00[23]\]' $(SYNTH_OUT)/synth.log || { echo "synth: the constraints did not apply"; exit 1; }
@@ -50,11 +58,15 @@ synth:
 	@grep -qE '^worst slack -?[0-9]' $(SYNTH_OUT)/slack.rpt || { echo "synth: no timed worst slack in slack.rpt"; exit 1; }
 	@grep -q 'Startpoint' $(SYNTH_OUT)/paths.rpt || { echo "synth: no timed path in paths.rpt"; exit 1; }
 	@grep -q '^total ' $(SYNTH_OUT)/area.rpt || { echo "synth: no unit table in area.rpt"; exit 1; }
-	@for lib in $(SYNTH_MACRO_LIBS); do \
+	@count=$$(sed -n '1s/^endpoints under 190 ps: \([0-9][0-9]*\)$$/\1/p' $(SYNTH_OUT)/margin.rpt); \
+	  test -n "$$count" || { echo "synth: no endpoint count in margin.rpt"; exit 1; }; \
+	  test "$$count" -eq $$(grep -c '^Endpoint ' $(SYNTH_OUT)/margin.rpt) || { echo "synth: margin.rpt count and list differ"; exit 1; }
+	@for lib in $(SYNTH_CHECK_MACROS); do \
 	  macro=$$(basename $$lib .lib); \
 	  grep -q "^ *$$macro " $(SYNTH_OUT)/$(SYNTH_TOP).v || { echo "synth: no $$macro in the netlist"; exit 1; }; \
 	done
 	@cat $(SYNTH_OUT)/slack.rpt $(SYNTH_OUT)/area.rpt
+	@head -n 1 $(SYNTH_OUT)/margin.rpt
 	@grep -o 'the clock of .* by an estimate of the layout' $(SYNTH_OUT)/synth.log || true
 
 .DEFAULT_GOAL := $(SYNTH_DEFAULT_GOAL)

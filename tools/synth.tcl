@@ -48,6 +48,15 @@ foreach library $libraries {
 set_dont_use $dont_use
 set_thread_count $threads
 
+# an equivalence run needs registers that store the source value, and the inner stages as hints
+set stages_dir {}
+if {[info exists ::env(SYNTH_STAGES)]} {
+  set stages_dir $::env(SYNTH_STAGES)
+}
+if {[info exists ::env(SYNTH_SAME_POLARITY)] && $::env(SYNTH_SAME_POLARITY) eq "1"} {
+  set_design_rules -same_polarity
+}
+
 # design
 read_rtl -top $top {*}[list_files $file_list]
 set_keep_hierarchy -all -across
@@ -65,7 +74,12 @@ foreach cell [get_cells *] {
   }
 }
 
-synthesize -effort medium
+if {$stages_dir eq {}} {
+  synthesize -effort medium
+} else {
+  file delete -force $stages_dir
+  synthesize -effort medium -stages $stages_dir
+}
 write_netlist $out_dir/$top.v
 
 # timing at the constrained period
@@ -73,6 +87,30 @@ report_worst_slack -max -as_given > $out_dir/slack.rpt
 report_tns -max -as_given >> $out_dir/slack.rpt
 report_checks -path_count 10 -as_given > $out_dir/paths.rpt
 report_checks -path_count 1000000 -slack_max 0 -format end -as_given > $out_dir/endpoints.rpt
+
+# endpoints within the margin of 10% of the period, counted ahead of the list
+set margin_ps 190
+set margin_file $out_dir/margin.rpt
+report_checks -path_count 1000000 -slack_max $margin_ps -format end -as_given > $margin_file.list
+set channel [open $margin_file.list r]
+set margin_lines {}
+foreach line [split [read $channel] \n] {
+  if {[string trim $line] eq {}} {
+    continue
+  }
+  if {![regexp {^Endpoint \S+, slack \S+, from \S+$} $line]} {
+    error "unparsed line in the margin report: $line"
+  }
+  lappend margin_lines $line
+}
+close $channel
+file delete $margin_file.list
+set channel [open $margin_file w]
+puts $channel "endpoints under $margin_ps ps: [llength $margin_lines]"
+foreach line $margin_lines {
+  puts $channel $line
+}
+close $channel
 
 # worst path of each failing pair of register groups
 set channel [open $out_dir/endpoints.rpt r]
