@@ -399,18 +399,18 @@ Cover points
      - random_mixed
    * - Empty flush behind an unfinished one
      - hazard, group_error
-   * - Fifth flush of a group while four are pending
-     - hazard
+   * - Fifth flush of a group while four are pending (``fifth_flush_waits``)
+     - fifth_flush, hazard, link_stale_ops
    * - Error in epoch n after epoch n+1 has drained
      - group_error
    * - Flush error after a failed persistent write
      - group_error, random_errors
    * - Error in an epoch after a GRP_ERR clear was recorded
      - group_error
-   * - Message of a masked vector left pending, sent at unmask
-     - msix_pending
-   * - Coalesced batch (one record for several flushes)
-     - random_mixed (GRP_COALESCE up to 63 cycles)
+   * - Message of a masked vector left pending, sent at unmask (``pending_sent_on_unmask``)
+     - msix_pending, msix_mask_late
+   * - Coalesced batch, a flush joining an open batch of the same status (``batch_of_two``)
+     - random_mixed, random_errors (GRP_COALESCE up to 63 cycles)
    * - Refused access of each cause
      - faults, random_mixed (misses)
    * - Reset with requests in flight, access in the first cycle after it
@@ -419,10 +419,10 @@ Cover points
      - link_down
    * - Outbound miss and host error on an outbound write
      - outbound
-   * - Host at its tracker cap with B held
-     - perf_isolation
-   * - Peer-visible register write behind earlier memory writes
-     - doorbell
+   * - Host at its write tracker cap of 128 with B held (``write_cap``)
+     - trackers_at_limits, perf_isolation
+   * - Peer-visible register write waiting for its barrier behind earlier memory writes (``barrier_wait``)
+     - doorbell, barrier_hold
    * - Window disabled with requests in flight, WIN_BUSY drain
      - window_reprogram
    * - Request still in the lookup at WIN_CLR_EN, refused as a miss
@@ -441,6 +441,30 @@ Cover points
      - record_move
    * - Read held while later reads with its ID fill the read slots
      - held_read_trackers
+   * - Write trackers used up, with a host held at its reserve of 16 (``write_reserve_no_spare``)
+     - trackers_at_limits
+   * - Every read tracker taken (``read_pool_empty``)
+     - trackers_at_limits, held_reads_full
+   * - Held-read queue of a host full (``held_reads_full``)
+     - held_reads_full
+   * - Register queue of a host full (``reg_queue_full``)
+     - reg_queue_full
+   * - Epoch write count at 128, the tracker cap of a host (``epoch_count_max``)
+     - counters_max, trackers_at_limits
+   * - Line table counter at 128, the tracker cap of a host (``line_count_max``)
+     - counters_max
+   * - Flush sequence wrapping from 0xFFFF to 0, with sequence 0 completing (``flush_seq_wrap``)
+     - sequence_wrap
+   * - Fault queue full and a further fault dropped (``fault_queue_overflow``)
+     - random_mixed, random_errors
+   * - Write buffer ring of a host full (``wbuf_ring_full``)
+     - perf_isolation, perf_unaligned, random_mixed
+   * - Link of each host falling with writes in flight (unnamed, one property per host)
+     - link_down_each
+   * - One scratchpad written by four hosts and APB in one cycle (``spad_five_sources``)
+     - spad_same_cycle
+   * - DB_SET and DB_CLR of one bit in one cycle (``db_set_clear_same_bit``)
+     - doorbell_set_clear
 
 Coverage
 --------
@@ -448,8 +472,13 @@ Coverage
 Line and branch coverage is measured with Verilator, as the simulator counts neither. ``make coverage`` builds
 the top-level harness and the unit testbenches again with ``--coverage-line --coverage-user``, runs
 ``dv/tests/cases/regression.list`` and every unit testbench with the seeds of ``make test``, and merges the
-points with ``verilator_coverage``. Only files under ``rtl/`` are counted. Testbench, checker and macro model
-files are left out.
+points with ``verilator_coverage``. Only files under ``rtl/`` are counted for lines and branches. Testbench,
+checker and macro model files are left out, except that the cover properties of ``dv/checkers/`` are counted.
+
+The top-level harness is compiled with ``TOP_JOBS`` jobs, and ``TOP_JOBS`` top-level tests then run at once, one
+process each, with the performance tests, sequence_wrap and the random tests started first because they run
+longest. The unit testbenches are built and run beside them at a lower priority, under a limit of ``JOBS``
+compile jobs, and the seeds of a unit run at the same time. Both counts default to the number of cores.
 
 A point is counted once per source location, and it is hit when any instance of its module hits it, so the
 four host instances of a unit share their points. A line is every source line of a statement block, and a
@@ -471,9 +500,10 @@ branch is every arm of an ``if``, ``else`` or ``case`` that Verilator instrument
      - Each one hit at least once
 
 The run fails if a build, a unit seed or a top-level test fails (tests listed as known issues excepted), if
-either figure is under its goal, if a waiver lacks a line range or a reason, or if a cover point is not
-reached. Its verdict is one line in ``build/results/coverage.txt``, ``PASS coverage: lines L%, branches B%``
-or ``FAIL coverage:`` followed by the figures and the reasons.
+either figure is under its goal, if a waiver lacks a line range or a reason or matches no point, if a cover
+point is not reached, if a cover property is never hit or none is found, or if a passing run left no coverage
+data. Its verdict is one line in ``build/results/coverage.txt``, ``PASS coverage: lines L%, branches B%`` or
+``FAIL coverage:`` followed by the figures and the reasons, and the run prints its wall time before it.
 
 .. list-table:: Coverage outputs in ``build/coverage``
    :header-rows: 1
@@ -482,7 +512,8 @@ or ``FAIL coverage:`` followed by the figures and the reasons.
    * - File
      - Contents
    * - ``summary.txt``
-     - Lines and branches per file and per unit, the total, waived points, unused waivers and cover points
+     - Lines and branches per file and per unit, the total, waived points, unused waivers, cover points and
+       cover properties never hit
    * - ``uncovered.txt``
      - Every branch that was never taken and, per file, the lines never run
    * - ``annotated/``
@@ -497,7 +528,8 @@ Waivers
 waiver removes the lines and the branches that start on them from both counts. Waivers are kept for code that
 no legal stimulus reaches, such as the default arm of a case that decodes every value, or code that only runs
 while reset is asserted. A waiver whose lines are hit is still reported, so that a waiver never hides code that
-tests can reach.
+tests can reach. A waiver that matches no point fails the run, because its lines have moved since it was
+written and must be checked against the file again.
 
 Cover points
 ~~~~~~~~~~~~
@@ -505,4 +537,6 @@ Cover points
 The cover points of this plan are checked by name. A cover point counts as reached when at least one test that
 the table names passes in the coverage run. A test that is listed as a known issue does not reach its cover
 points until it passes. Cover properties written in the bound checkers are counted by the same build and must
-each be hit.
+each be hit. A named cover property counts once, whatever the number of instances of its checker. An unnamed
+one inside a loop over hosts counts once per host, so that every host must hit it. The cover points table
+gives the name of the property that watches each point.

@@ -9,6 +9,18 @@ COV_FLAGS := --coverage-line --coverage-user
 # compiler takes many minutes over even at -O0.
 COV_FLAGS += --output-split-cfuncs 1000
 
+# Testbench lines are never counted, so they carry no points. Verilator copies a task body into every call,
+# and the flush testbench would otherwise hold several hundred thousand points.
+COV_FLAGS += $(COV_BUILD)/testbench.vlt
+
+define COV_TESTBENCH_VLT
+`verilator_config
+coverage_off -file "*dv/unit/*/tb_*"
+coverage_off -file "*/macros/fake*"
+endef
+
+COV_NICE := nice -n 10
+
 COV_LINE_GOAL := 90
 COV_BRANCH_GOAL := 90
 COV_MAKE := $(MAKE) --no-print-directory -f Makefile $(if $(filter dv/coverage.mk,$(shell grep -o 'dv/coverage.mk' Makefile)),,-f dv/coverage.mk)
@@ -43,10 +55,14 @@ endef
 
 # summary of the merged points, per rtl file and unit, with the waivers applied
 define COV_SUMMARY_AWK
-function rtl_path(path,    at) {
-  at = index(path, "rtl/")
+function project_path(path, folder,    at) {
+  at = index(path, folder)
   if (at == 0 || (at > 1 && substr(path, at - 1, 1) != "/")) return ""
   return substr(path, at)
+}
+
+function rtl_path(path) {
+  return project_path(path, "rtl/")
 }
 
 function waived(file, line,    index_) {
@@ -76,13 +92,27 @@ BEGIN {
     range_count = split(word[2], range, "-")
     waiver_first[waiver_count] = range[1] + 0
     waiver_last[waiver_count] = range[range_count] + 0
-    if (fields < 3 || range[1] !~ /^[0-9]+$/) bad_waivers = bad_waivers " " word[1] ":" word[2]
+    if (fields < 3 || word[2] !~ /^[0-9]+(-[0-9]+)?$/) bad_waivers = bad_waivers " " word[1] ":" word[2]
   }
   while ((getline text < top_results) > 0) {
     split(text, word, " ")
     if (word[1] == "PASS") passed[word[2]] = 1
+    if (word[1] == "PASS") need_data("top_" word[2] "_" substr(word[3], 6) "_0.dat")
   }
+  unit_count = split(unit_results, unit_file, " ")
+  for (index_ = 1; index_ <= unit_count; index_++)
+    while ((getline text < unit_file[index_]) > 0) {
+      split(text, word, " ")
+      if (word[1] == "PASS") need_data(word[2] "_" substr(word[3], 6) ".dat")
+    }
   read_plan()
+}
+
+# every passed run must have left its points
+function need_data(name,    path, text) {
+  path = data "/" name
+  if ((getline text < path) <= 0) missing_data = missing_data " " name
+  close(path)
 }
 
 # a cover point of the test plan counts once one of the tests that it names has passed
@@ -123,14 +153,15 @@ function read_plan(    section, cell, name, tests, count, index_, test) {
     key[entry[1]] = entry[2]
   }
   file = rtl_path(key["f"])
-  if (file == "") next
   if (key["page"] ~ /^v_user/) {
+    if (file == "") file = project_path(key["f"], "dv/checkers/")
+    if (file == "") next
     name = file ":" key["l"] " " key["o"]
     user_total[name] = 1
     if (count > 0) user_hit[name] = 1
     next
   }
-  if (key["page"] !~ /^v_(line|branch)/) next
+  if (file == "" || key["page"] !~ /^v_(line|branch)/) next
   files[file] = 1
 
   if (key["page"] ~ /^v_branch/ || key["o"] == "case" || key["o"] == "elsif") {
@@ -214,8 +245,10 @@ END {
   printf "waived: %d lines, %d branches\n", waived_lines, waived_branches
 
   for (index_ = 1; index_ <= waiver_count; index_++)
-    if (!(index_ in waiver_used))
+    if (!(index_ in waiver_used)) {
       printf "waiver matches no point: %s %d-%d\n", waiver_file[index_], waiver_first[index_], waiver_last[index_]
+      stale_waivers++
+    }
   for (name in waived_hit) printf "waived but hit: %s\n", name
   for (name in user_total) {
     user_points++
@@ -228,10 +261,13 @@ END {
   verdict = sprintf("lines %s%%, branches %s%%", line_rate, branch_rate)
   reason = ""
   if (steps != 0) reason = reason ", a build or test step failed"
+  if (missing_data != "") reason = reason ", no coverage data from" missing_data
   if (lines_total == 0) reason = reason ", no rtl coverage data"
   if (line_rate + 0 < line_goal) reason = reason ", lines under " line_goal "%"
   if (branch_rate + 0 < branch_goal) reason = reason ", branches under " branch_goal "%"
   if (bad_waivers != "") reason = reason ", waiver without a line or reason:" bad_waivers
+  if (stale_waivers) reason = reason ", waiver matches no point"
+  if (user_points == 0) reason = reason ", no cover property data"
   if (user_points_hit < user_points) reason = reason ", cover property never hit"
   if (plan_points == 0 || plan_points_hit < plan_points) reason = reason ", test plan cover point not reached"
   print (reason == "" ? "PASS" : "FAIL") " coverage: " verdict reason > result
@@ -241,13 +277,15 @@ endef
 
 .PHONY: coverage coverage-top coverage-unit coverage-report
 
+# The top-level build and tests take the longest, so they keep their own job counts and the unit builds and
+# seeds run beside them at a lower priority.
 coverage:
 	@mkdir -p $(RESULTS)
 	@rm -f $(COV_RESULT)
 	@rm -rf $(COV_DATA) $(COV_BUILD)/results
 	@mkdir -p $(COV_DATA) $(COV_BUILD)/results
 	@start=$$(date +%s); \
-	  $(COV_MAKE) -k coverage-top coverage-unit; status=$$?; \
+	  $(COV_MAKE) -k -j $(JOBS) coverage-top coverage-unit; status=$$?; \
 	  $(COV_MAKE) coverage-report COV_STEP_STATUS=$$status; report=$$?; \
 	  echo "coverage run time: $$(( $$(date +%s) - start )) s"; \
 	  [ -s $(COV_RESULT) ] || echo "FAIL coverage: no report, see $(COV_BUILD)" > $(COV_RESULT); \
@@ -258,7 +296,12 @@ $(COV_BUILD)/gdv_coverage_dump.sv: dv/coverage.mk
 	@mkdir -p $(@D)
 	$(file >$@,$(COV_DUMP_SV))
 
-$(COV_TOP_OBJ)/Vgdv_top.mk: $(TOP_RTL) $(COV_BUILD)/gdv_coverage_dump.sv $(TB_SOURCES) $(MODEL_SOURCES)
+$(COV_BUILD)/testbench.vlt: dv/coverage.mk
+	@mkdir -p $(@D)
+	$(file >$@,$(COV_TESTBENCH_VLT))
+
+$(COV_TOP_OBJ)/Vgdv_top.mk: $(TOP_RTL) $(COV_BUILD)/gdv_coverage_dump.sv $(COV_BUILD)/testbench.vlt $(TB_SOURCES) \
+  $(MODEL_SOURCES)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(TOP_VFLAGS) $(COV_FLAGS) $(COV_BUILD)/gdv_coverage_dump.sv -Mdir $(COV_TOP_OBJ) -o Vgdv_top \
 	  $(abspath $(TB_SOURCES) $(MODEL_SOURCES)) > $(COV_BUILD)/top_build.log 2>&1
@@ -267,31 +310,48 @@ $(COV_TOP_OBJ)/Vgdv_top: $(COV_TOP_OBJ)/Vgdv_top.mk $(TB_SOURCES) $(MODEL_SOURCE
 	$(MAKE) -C $(COV_TOP_OBJ) -f Vgdv_top.mk -j $(TOP_JOBS) OPT_FAST=-O1 OPT_SLOW=-O0 Vgdv_top \
 	  >> $(COV_BUILD)/top_build.log 2>&1
 
-coverage-top: $(COV_TOP_OBJ)/Vgdv_top
+# the longest tests start first, to keep them off the end of the run
+$(COV_BUILD)/cases.list: dv/tests/cases/regression.list dv/coverage.mk
+	@mkdir -p $(@D)
+	@awk '{ rank = /^perf_/ ? 0 : /^sequence_wrap / ? 1 : /^random_/ ? 2 : 3; print rank, NR, $$0 }' $< \
+	  | sort -k1,1n -k2,2n | cut -d ' ' -f 3- > $@
+
+coverage-top: $(COV_TOP_OBJ)/Vgdv_top $(COV_BUILD)/cases.list
 	@mkdir -p $(COV_DATA) $(COV_BUILD)/results
-	python3 dv/tb/run_tests.py --binary $(COV_TOP_OBJ)/Vgdv_top --cases dv/tests/cases/regression.list \
-	  --known dv/tests/known_issues.txt --jobs $(TOP_JOBS) --log-dir $(COV_BUILD)/logs \
+	python3 dv/tb/run_tests.py --binary $(COV_TOP_OBJ)/Vgdv_top --cases $(COV_BUILD)/cases.list \
+	  --known dv/tests/known_issues.txt --jobs $(TOP_JOBS) --timeout 600 --log-dir $(COV_BUILD)/logs \
 	  --results $(COV_BUILD)/results/top.txt > $(COV_BUILD)/top_run.log 2>&1 \
 	  || { tail -n 1 $(COV_BUILD)/top_run.log; exit 1; }
 	@tail -n 1 $(COV_BUILD)/top_run.log
 
-# unit testbenches, same seeds and pass rule as the unit-test rule
+# unit testbenches, same seeds and pass rule as the unit-test rule, the seeds of a unit run at once
 coverage-unit: $(addprefix $(COV_BUILD)/results/unit_,$(addsuffix .txt,$(UNIT_TESTS)))
 	@! grep -h '^FAIL' $^
 
-$(COV_BUILD)/results/unit_%.txt:
+# Verilator's gate optimization takes most of the verilation time of the flush testbench, whose per-cycle task
+# is copied into every call, so it is turned off there.
+COV_UNIT_FLAGS_flush := -fno-gate
+
+# The seeds take seconds, so the unit models are compiled without optimization, which takes a quarter of the time.
+$(COV_BUILD)/results/unit_%.txt: $(COV_BUILD)/testbench.vlt
 	@mkdir -p $(@D) $(COV_DATA) $(COV_BUILD)/unit/$*
-	@$(VERILATOR) --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal $(COV_FLAGS) \
-	  -F $(RTL_LIST) -F $(CHECKER_LIST) -F dv/unit/$*/files.f --top-module tb_gdv_$* \
-	  -j $(JOBS) -Mdir $(COV_BUILD)/unit/$* -o tb > $(COV_BUILD)/unit/$*/build.log 2>&1 \
+	@rm -f $(COV_BUILD)/unit/$*/tb $(COV_BUILD)/unit/$*/seed*.result
+	@$(COV_NICE) $(VERILATOR) --cc --exe --main --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
+	  $(COV_FLAGS) $(COV_UNIT_FLAGS_$*) -F $(RTL_LIST) -F $(CHECKER_LIST) -F dv/unit/$*/files.f --top-module tb_gdv_$* \
+	  -Mdir $(COV_BUILD)/unit/$* -o tb > $(COV_BUILD)/unit/$*/build.log 2>&1 \
+	  && $(COV_NICE) $(MAKE) -C $(COV_BUILD)/unit/$* -f Vtb_gdv_$*.mk OPT_FAST=-O0 OPT_SLOW=-O0 tb \
+	  >> $(COV_BUILD)/unit/$*/build.log 2>&1 \
 	  || { echo "FAIL unit_$* build: see $(COV_BUILD)/unit/$*/build.log" > $@; exit 0; }
 	@for seed in $(UNIT_SEEDS); do \
-	  if timeout 300 $(COV_BUILD)/unit/$*/tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-	    +verilator+coverage+file+$(COV_DATA)/unit_$*_$$seed.dat > $(COV_BUILD)/unit/$*/seed$$seed.log 2>&1 \
-	    && grep '^TEST' $(COV_BUILD)/unit/$*/seed$$seed.log | tail -n 1 | grep -q '^TEST PASSED'; \
-	  then echo "PASS unit_$* seed=$$seed"; \
-	  else echo "FAIL unit_$* seed=$$seed: $$(grep -E '^TEST|Error|Assert' $(COV_BUILD)/unit/$*/seed$$seed.log | tail -n 1)"; fi; \
-	done > $@
+	  { if timeout 600 $(COV_NICE) $(COV_BUILD)/unit/$*/tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+	      +verilator+coverage+file+$(COV_DATA)/unit_$*_$$seed.dat > $(COV_BUILD)/unit/$*/seed$$seed.log 2>&1 \
+	      && grep '^TEST' $(COV_BUILD)/unit/$*/seed$$seed.log | tail -n 1 | grep -q '^TEST PASSED'; \
+	    then echo "PASS unit_$* seed=$$seed"; \
+	    else echo "FAIL unit_$* seed=$$seed: $$(grep -E '^TEST|Error|Assert' $(COV_BUILD)/unit/$*/seed$$seed.log | tail -n 1)"; \
+	    fi > $(COV_BUILD)/unit/$*/seed$$seed.result; } & \
+	done; wait
+	@for seed in $(UNIT_SEEDS); do cat $(COV_BUILD)/unit/$*/seed$$seed.result 2>/dev/null \
+	  || echo "FAIL unit_$* seed=$$seed: no result"; done > $@
 	@cat $@
 
 # merge, annotate, summarize rtl/ only
@@ -307,6 +367,7 @@ coverage-report: $(COV_BUILD)/summary.awk
 	@awk -f $(COV_BUILD)/summary.awk -v waivers=$(COV_WAIVERS) -v units="$(COV_UNIT_MAP)" \
 	  -v unit_order="$(COV_UNITS) top ram_map" -v plan=doc/test_plan.rst -v top_results=$(COV_BUILD)/results/top.txt \
 	  -v line_goal=$(COV_LINE_GOAL) -v branch_goal=$(COV_BRANCH_GOAL) -v steps=$(COV_STEP_STATUS) \
+	  -v data=$(COV_DATA) -v unit_results="$(wildcard $(COV_BUILD)/results/unit_*.txt)" \
 	  -v result=$(COV_RESULT) -v uncovered=$(COV_BUILD)/uncovered.txt \
 	  $(COV_BUILD)/merged.dat > $(COV_BUILD)/summary.txt; status=$$?; \
 	  cat $(COV_BUILD)/summary.txt; exit $$status

@@ -1,1 +1,2 @@
 gdv_flush_chk.sv
+gdv_flush_batch_chk.sv

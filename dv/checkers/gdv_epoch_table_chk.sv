@@ -19,6 +19,9 @@ module gdv_epoch_table_chk
     input logic [NUM_GROUPS-1:0][NUM_EPOCHS-1:0][EPOCH_COUNT_W-1:0] count_q
 );
 
+  // a host never holds more writes than its cap, so no epoch can count past it
+  localparam int unsigned COUNT_MAX = WR_CAP;
+
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
     logic group_close;
 
@@ -56,6 +59,19 @@ module gdv_epoch_table_chk
         epoch_dec && !epoch_inc |-> count_q[g][e] != '0);
     end
   end
+
+  logic count_at_max;
+
+  always_comb begin
+    count_at_max = 1'b0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int e = 0; e < NUM_EPOCHS; e++) begin
+        count_at_max = count_at_max || (count_q[g][e] == EPOCH_COUNT_W'(COUNT_MAX));
+      end
+    end
+  end
+
+  epoch_count_max: cover property (@(posedge clk) disable iff (!rst_n) count_at_max);
 
 endmodule
 

@@ -17,6 +17,7 @@ module gdv_flush_chk
     input record_req_t [NUM_HOSTS-1:0]                 flush_outbound_rec,
     input logic        [NUM_HOSTS-1:0]                 outbound_flush_rec_ready,
     input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0] ring_complete,
+    input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0][FLUSH_SEQ_W-1:0] ring_complete_seq,
     input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0] batch_take,
     input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0] batch_join,
     input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0] batch_stall,
@@ -101,6 +102,20 @@ module gdv_flush_chk
       assert property (@(posedge clk) disable iff (!rst_n) batch_join[h][g] |-> !batch_stall[h][g]);
     end
   end
+
+  // sequence 0 is only assigned after the count wraps
+  logic seq_wrap_complete;
+
+  always_comb begin
+    seq_wrap_complete = 1'b0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        seq_wrap_complete = seq_wrap_complete || (ring_complete[h][g] && (ring_complete_seq[h][g] == '0));
+      end
+    end
+  end
+
+  flush_seq_wrap: cover property (@(posedge clk) disable iff (!rst_n) seq_wrap_complete);
 
 endmodule
 

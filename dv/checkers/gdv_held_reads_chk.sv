@@ -27,6 +27,8 @@ module gdv_held_reads_chk
   assert property (@(posedge clk) disable iff (!rst_n) push |-> $past(claim));
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_ready);
 
+  held_reads_full: cover property (@(posedge clk) disable iff (!rst_n) valid_q == '1);
+
 endmodule
 
 bind gdv_held_reads gdv_held_reads_chk u_chk (.*);

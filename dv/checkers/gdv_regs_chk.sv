@@ -1,6 +1,8 @@
 module gdv_regs_chk
   import gdv_pkg::*;
-(
+#(
+    localparam int unsigned SPAD_IDX_W = $clog2(NUM_SCRATCHPADS)
+) (
     input logic                                              clk,
     input logic                                              rst_n,
     input logic                                              apb_psel,
@@ -18,7 +20,15 @@ module gdv_regs_chk
     input logic         [NUM_HOSTS-1:0][NUM_OUT_WINDOWS-1:0] outbound_regs_win_fault,
     input logic         [NUM_HOSTS-1:0]                      regs_outbound_msg_valid,
     input logic         [NUM_HOSTS-1:0][       VECTOR_W-1:0] regs_outbound_msg_vector,
-    input logic         [NUM_HOSTS-1:0]                      outbound_regs_msg_ready
+    input logic         [NUM_HOSTS-1:0]                      outbound_regs_msg_ready,
+    input logic         [NUM_HOSTS-1:0]                      ingress_regs_fault_drop,
+    input logic         [NUM_HOSTS-1:0]                      host_spad_wr_valid,
+    input logic         [NUM_HOSTS-1:0][     SPAD_IDX_W-1:0] host_spad_wr_index,
+    input logic         [NUM_HOSTS-1:0][     REG_DATA_W-1:0] host_spad_wr_data,
+    input logic                                              apb_spad_wr_valid,
+    input logic         [ SPAD_IDX_W-1:0]                    apb_spad_wr_index,
+    input logic         [ REG_DATA_W-1:0]                    apb_spad_wr_data,
+    input logic         [NUM_SCRATCHPADS-1:0][REG_DATA_W-1:0] spad_q
 );
 
   // nothing valid in reset
@@ -86,6 +96,37 @@ module gdv_regs_chk
           ((regs_outbound_win_cfg[h][w].mask + 1'b1) & regs_outbound_win_cfg[h][w].mask) == '0);
     end
   end
+
+  fault_queue_overflow: cover property (@(posedge clk) disable iff (!rst_n) ingress_regs_fault_drop != '0);
+
+  // scratchpad writes of one cycle land in the order host 0 to 3, then apb, so the last one is kept
+  logic [NUM_SCRATCHPADS-1:0][REG_DATA_W-1:0] spad_expect;
+  logic                                       spad_all_sources;
+
+  always_comb begin
+    for (int i = 0; i < NUM_SCRATCHPADS; i++) begin
+      logic taken;
+      taken          = apb_spad_wr_valid && (apb_spad_wr_index == SPAD_IDX_W'(i));
+      spad_expect[i] = taken ? apb_spad_wr_data : spad_q[i];
+      for (int s = NUM_HOSTS - 1; s >= 0; s--) begin
+        if (!taken && host_spad_wr_valid[s] && (host_spad_wr_index[s] == SPAD_IDX_W'(i))) begin
+          taken          = 1'b1;
+          spad_expect[i] = host_spad_wr_data[s];
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> spad_q == $past(spad_expect));
+
+  always_comb begin
+    spad_all_sources = apb_spad_wr_valid && (host_spad_wr_valid == '1);
+    for (int s = 0; s < NUM_HOSTS; s++) begin
+      spad_all_sources = spad_all_sources && (host_spad_wr_index[s] == apb_spad_wr_index);
+    end
+  end
+
+  spad_five_sources: cover property (@(posedge clk) disable iff (!rst_n) spad_all_sources);
 
 endmodule
 

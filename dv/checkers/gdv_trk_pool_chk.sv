@@ -60,6 +60,25 @@ module gdv_trk_pool_chk
       above_reserve_q[h] == (count_ahead[h] > COUNT_W'(RESERVE)));
   end
 
+  // limits reached
+  if (NUM == NUM_WR_TRACKERS) begin : g_write_pool
+    logic [NUM_HOSTS-1:0] host_at_reserve;
+    logic [NUM_HOSTS-1:0] host_at_cap;
+
+    always_comb begin
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        host_at_reserve[h] = (host_count_q[h] == COUNT_W'(RESERVE));
+        host_at_cap[h]     = (host_count_q[h] == COUNT_W'(CAP));
+      end
+    end
+
+    write_reserve_no_spare: cover property (@(posedge clk) disable iff (!rst_n)
+      (host_at_reserve != '0) && !shared_q);
+    write_cap: cover property (@(posedge clk) disable iff (!rst_n) host_at_cap != '0);
+  end else begin : g_read_pool
+    read_pool_empty: cover property (@(posedge clk) disable iff (!rst_n) free_count_q == '0);
+  end
+
 endmodule
 
 bind gdv_trk_pool gdv_trk_pool_chk #(

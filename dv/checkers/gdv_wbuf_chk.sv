@@ -70,6 +70,16 @@ module gdv_wbuf_chk
       sched_wbuf_burst_pop[h] |-> issue_hit[h] || drop_hit[h]);
   end
 
+  logic [NUM_HOSTS-1:0] ring_full;
+
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      ring_full[h] = (ring_used_q[h] == RING_COUNT_W'(WBUF_ROWS_PER_HOST));
+    end
+  end
+
+  wbuf_ring_full: cover property (@(posedge clk) disable iff (!rst_n) ring_full != '0);
+
 endmodule
 
 bind gdv_wbuf gdv_wbuf_chk u_chk (.*);

@@ -3,6 +3,8 @@ module gdv_wr_tracker_chk
 (
     input logic                                    clk,
     input logic                                    rst_n,
+    input logic      [NUM_HOSTS-1:0]               host_link_up,
+    input logic      [NUM_HOSTS-1:0]               link_up_q,
     input logic      [NUM_HOSTS-1:0]               ingress_tracker_seg_valid,
     input seg_t      [NUM_HOSTS-1:0]               ingress_tracker_seg,
     input logic      [NUM_HOSTS-1:0]               tracker_ingress_seg_ready,
@@ -20,7 +22,8 @@ module gdv_wr_tracker_chk
     input logic                                    s2_hit_q,
     input logic                                    s2_close,
     input logic      [NUM_HOSTS-1:0][WR_SEQ_W-1:0] alloc_seq_q,
-    input logic      [NUM_HOSTS-1:0][WR_SEQ_W-1:0] retire_seq_q
+    input logic      [NUM_HOSTS-1:0][WR_SEQ_W-1:0] retire_seq_q,
+    input logic      [NUM_HOSTS-1:0][NUM_GROUPS-1:0] epoch_full
 );
 
   function automatic seg_t without_stale(input seg_t seg);
@@ -53,7 +56,24 @@ module gdv_wr_tracker_chk
     // retire never runs ahead of allocation, nor trails it by more than the cap
     assert property (@(posedge clk) disable iff (!rst_n)
       WR_SEQ_W'(alloc_seq_q[h] - retire_seq_q[h]) <= WR_SEQ_W'(WR_CAP));
+
+    // link falls with writes in flight, one point per host
+    cover property (@(posedge clk) disable iff (!rst_n)
+      link_up_q[h] && !host_link_up[h] && (alloc_seq_q[h] != retire_seq_q[h]));
   end
+
+  // fifth flush waits for a free epoch
+  logic [NUM_HOSTS-1:0] flush_waits_epoch;
+
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      flush_waits_epoch[h] = ingress_tracker_seg_valid[h]
+                          && (ingress_tracker_seg[h].op inside {SEG_FLUSH, SEG_SYNC})
+                          && epoch_full[h][ingress_tracker_seg[h].group];
+    end
+  end
+
+  fifth_flush_waits: cover property (@(posedge clk) disable iff (!rst_n) flush_waits_epoch != '0);
 
   // one ar push a cycle, a clean stage-2 read first
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(held_pop));

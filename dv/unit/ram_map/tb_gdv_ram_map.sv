@@ -33,6 +33,7 @@ module tb_gdv_ram_map;
     localparam int unsigned WIDTH = WIDTH_1R1W[i];
     localparam int unsigned DEPTH = DEPTH_1R1W[i];
     localparam int unsigned ADDR_W = $clog2(DEPTH);
+    localparam int unsigned DATA_WORDS = (WIDTH + 31) / 32;
 
     logic              wr_en;
     logic [ADDR_W-1:0] wr_addr;
@@ -88,6 +89,7 @@ module tb_gdv_ram_map;
       logic [ADDR_W-1:0] next_wr_addr;
       logic              next_rd_en;
       logic [ADDR_W-1:0] next_rd_addr;
+      logic [DATA_WORDS*32-1:0] next_wr_data;
 
       if (wr_en) begin
         written_q[wr_addr] <= 1'b1;
@@ -109,9 +111,13 @@ module tb_gdv_ram_map;
       wr_addr <= next_wr_addr;
       rd_en   <= next_rd_en;
       rd_addr <= next_rd_addr;
-      for (int b = 0; b < WIDTH; b += 32) begin
-        wr_data[b+:32] <= $urandom();
+
+      // Fill whole words and truncate once. Verilator turns a word loop into one random fill of the variable
+      // and leaves the bits above WIDTH set, which then fail the compare against the model.
+      for (int w = 0; w < DATA_WORDS; w++) begin
+        next_wr_data[w*32+:32] = $urandom();
       end
+      wr_data <= WIDTH'(next_wr_data);
     end
 
     // compare on the cycle after each read
@@ -132,6 +138,7 @@ module tb_gdv_ram_map;
     localparam int unsigned WIDTH = WIDTH_SP[i];
     localparam int unsigned DEPTH = DEPTH_SP[i];
     localparam int unsigned ADDR_W = $clog2(DEPTH);
+    localparam int unsigned DATA_WORDS = (WIDTH + 31) / 32;
 
     logic              en;
     logic              wr_en;
@@ -179,6 +186,8 @@ module tb_gdv_ram_map;
     end
 
     always @(posedge clk) begin
+      logic [DATA_WORDS*32-1:0] next_wr_data;
+
       if (en && wr_en) begin
         written_q[addr] <= 1'b1;
       end
@@ -188,9 +197,10 @@ module tb_gdv_ram_map;
       en           <= running && ($urandom_range(99) < 80);
       wr_en        <= 1'($urandom_range(1));
       addr         <= ADDR_W'($urandom_range(DEPTH - 1));
-      for (int b = 0; b < WIDTH; b += 32) begin
-        wr_data[b+:32] <= $urandom();
+      for (int w = 0; w < DATA_WORDS; w++) begin
+        next_wr_data[w*32+:32] = $urandom();
       end
+      wr_data <= WIDTH'(next_wr_data);
     end
 
     always @(negedge clk) begin
