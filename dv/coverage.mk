@@ -310,15 +310,9 @@ $(COV_TOP_OBJ)/Vgdv_top: $(COV_TOP_OBJ)/Vgdv_top.mk $(TB_SOURCES) $(MODEL_SOURCE
 	$(MAKE) -C $(COV_TOP_OBJ) -f Vgdv_top.mk -j $(TOP_JOBS) OPT_FAST=-O1 OPT_SLOW=-O0 Vgdv_top \
 	  >> $(COV_BUILD)/top_build.log 2>&1
 
-# the longest tests start first, to keep them off the end of the run
-$(COV_BUILD)/cases.list: dv/tests/cases/regression.list dv/coverage.mk
-	@mkdir -p $(@D)
-	@awk '{ rank = /^perf_/ ? 0 : /^sequence_wrap / ? 1 : /^random_/ ? 2 : 3; print rank, NR, $$0 }' $< \
-	  | sort -k1,1n -k2,2n | cut -d ' ' -f 3- > $@
-
-coverage-top: $(COV_TOP_OBJ)/Vgdv_top $(COV_BUILD)/cases.list
+coverage-top: $(COV_TOP_OBJ)/Vgdv_top
 	@mkdir -p $(COV_DATA) $(COV_BUILD)/results
-	python3 dv/tb/run_tests.py --binary $(COV_TOP_OBJ)/Vgdv_top --cases $(COV_BUILD)/cases.list \
+	python3 dv/tb/run_tests.py --binary $(COV_TOP_OBJ)/Vgdv_top --cases dv/tests/cases/regression.list \
 	  --known dv/tests/known_issues.txt --jobs $(TOP_JOBS) --timeout 600 --log-dir $(COV_BUILD)/logs \
 	  --results $(COV_BUILD)/results/top.txt > $(COV_BUILD)/top_run.log 2>&1 \
 	  || { tail -n 1 $(COV_BUILD)/top_run.log; exit 1; }
