@@ -54,7 +54,7 @@ Each feature below is exercised by the tests named in doc/test_plan.rst.
 ## Running
 
 ```
-make lint elab test formal mutants
+make lint elab test coverage formal mutants
 ```
 
 `make lint` runs Verilator with `-Wall` and slang on the full-size build and on the reduced build used by the proofs,
