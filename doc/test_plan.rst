@@ -321,6 +321,13 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
      - Four writes of host 3 to a plain window, of 96 to 256 bytes and starting at beats 0, 1, 2 and 5 of their block,
        are each cut by a 20-cycle link-down after their first W beat. Each gets SLVERR and the ports drain before the
        next one starts. WIN_BUSY of the window then clears, and full writes to the same places complete.
+   * - read_slots_behind_sync
+     - Host 0 issues FLUSH_SYNC of group 0 behind a persistent write whose memory B is held, then 256 single-beat
+       reads with other IDs through a plain window, never more than 63 of them in flight, so that with the FLUSH_SYNC
+       the host stays within its 64 read slots. Every read must be accepted and return while the FLUSH_SYNC waits,
+       because a read frees its slot at its last R beat. After the release the FLUSH_SYNC returns sequence 1 with
+       success. The same follows with a read held behind a write to its line with the B held, and reads of other
+       lines, after which the held read returns the written data.
 
 .. list-table:: Random tests
    :header-rows: 1

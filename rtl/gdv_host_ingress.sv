@@ -47,6 +47,7 @@ module gdv_host_ingress
     output logic                           ingress_route_rd_alloc_valid,
     output rd_alloc_t                      ingress_route_rd_alloc,
     input  logic                           route_ingress_rd_credit,
+    input  logic       [    RD_SLOT_W-1:0] route_ingress_rd_credit_slot,
     input  logic                           tracker_ingress_win_dec_valid,
     input  logic       [        WIN_W-1:0] tracker_ingress_win_dec_window,
     input  logic                           route_ingress_win_dec_valid,
@@ -149,7 +150,9 @@ module gdv_host_ingress
       .lookup_busy_window          (lookup_busy_window),
       .lookup_busy_two             (lookup_busy_two),
       .ingress_route_rd_alloc_valid(ingress_route_rd_alloc_valid),
-      .ingress_route_rd_alloc      (ingress_route_rd_alloc)
+      .ingress_route_rd_alloc      (ingress_route_rd_alloc),
+      .route_ingress_rd_credit     (route_ingress_rd_credit),
+      .route_ingress_rd_credit_slot(route_ingress_rd_credit_slot)
   );
 
   gdv_ingress_stream u_stream (

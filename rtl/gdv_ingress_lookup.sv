@@ -27,7 +27,9 @@ module gdv_ingress_lookup
     output logic          [       WIN_W-1:0] lookup_busy_window,
     output logic                             lookup_busy_two,
     output logic                             ingress_route_rd_alloc_valid,
-    output rd_alloc_t                        ingress_route_rd_alloc
+    output rd_alloc_t                        ingress_route_rd_alloc,
+    input  logic                             route_ingress_rd_credit,
+    input  logic          [   RD_SLOT_W-1:0] route_ingress_rd_credit_slot
 );
 
   localparam int unsigned GRP_SHIFT = $clog2(HREG_GRP_STRIDE);
@@ -307,12 +309,47 @@ module gdv_ingress_lookup
   assign lookup_busy_window           = window_s2;
   assign lookup_busy_two              = info_s2_q.split;
 
-  // read order slot, one per AR
+  logic [RD_SLOTS-1:0] free_slot_q;
+  logic [RD_SLOTS-1:0] free_after;
+  logic [RD_SLOT_W-1:0] free_pick;
+  logic rd_slot_valid_q;
+  logic rd_slot_take;
+  logic rd_slot_load;
+
+  // next free read order slot after the last one handed out, in ring order while slots come back
+  // in order
+  assign rd_slot_take = fire_s2 && !info_s2_q.req.write;
+  assign rd_slot_load = (rd_slot_take || !rd_slot_valid_q) && (free_slot_q != '0);
+  assign free_after   = free_slot_q & (({RD_SLOTS{1'b1}} << rd_slot_q) << 1);
+  assign free_pick    = (free_after != '0) ? lowest_index(free_after) : lowest_index(free_slot_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_slot_q <= '0;
-    end else if (fire_s2 && !info_s2_q.req.write) begin
-      rd_slot_q <= rd_slot_q + 1'b1;
+      free_slot_q <= '1;
+    end else if (route_ingress_rd_credit || rd_slot_load) begin
+      if (route_ingress_rd_credit) begin
+        free_slot_q[route_ingress_rd_credit_slot] <= 1'b1;
+      end
+      if (rd_slot_load) begin
+        free_slot_q[free_pick] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_slot_q <= RD_SLOT_W'(RD_SLOTS - 1);
+    end else if (rd_slot_load) begin
+      rd_slot_q <= free_pick;
+    end
+  end
+
+  // the staged slot is refilled a cycle after a credit, well before that credit's AR gets here
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_slot_valid_q <= 1'b0;
+    end else if (rd_slot_load || rd_slot_take) begin
+      rd_slot_valid_q <= rd_slot_load;
     end
   end
 
@@ -326,6 +363,7 @@ module gdv_ingress_lookup
 
   always_ff @(posedge clk) begin
     if (fire_s2 && !info_s2_q.req.write) begin
+      rd_alloc_q.slot  <= rd_slot_q;
       rd_alloc_q.id    <= info_s2_q.req.id;
       rd_alloc_q.len   <= info_s2_q.req.len;
       rd_alloc_q.fault <= drop_s2;

@@ -238,6 +238,7 @@ package gdv_pkg;
 
   // read order slot allocation from ingress to resp_route
   typedef struct packed {
+    logic [RD_SLOT_W-1:0] slot;
     logic [HOST_ID_W-1:0] id;
     logic [AXI_LEN_W-1:0] len;
     logic fault;
@@ -388,6 +389,21 @@ package gdv_pkg;
     logic [WR_SEQ_W-1:0] diff;
     diff = a - b;
     return !diff[WR_SEQ_W-1];
+  endfunction
+
+  // index of the lowest set bit by a tree of halves, so it runs beside a one-hot search and not after it
+  function automatic logic [RD_SLOT_W-1:0] lowest_index(input logic [RD_SLOTS-1:0] vector);
+    logic [RD_SLOTS-1:0] found;
+    logic [RD_SLOTS-1:0][RD_SLOT_W-1:0] index;
+    found = vector;
+    index = '0;
+    for (int level = 0; level < RD_SLOT_W; level++) begin
+      for (int node = 0; node < (RD_SLOTS >> (level + 1)); node++) begin
+        index[node] = found[2*node] ? index[2*node] : (index[2*node+1] | RD_SLOT_W'(1 << level));
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return index[0];
   endfunction
 
 endpackage

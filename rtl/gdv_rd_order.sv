@@ -8,6 +8,7 @@ module gdv_rd_order
     input  logic                          ingress_order_alloc_valid,
     input  rd_alloc_t                     ingress_order_alloc,
     output logic                          order_ingress_credit,
+    output logic          [RD_SLOT_W-1:0] order_ingress_credit_slot,
     input  logic                          tracker_order_alloc_valid,
     // host is decoded by the caller
     /* verilator lint_off UNUSEDSIGNAL */
@@ -54,9 +55,8 @@ module gdv_rd_order
   logic      [ RD_SLOTS-1:0][       LANE_W-1:0] rsp_lane_q;
   axi_resp_e [ RD_SLOTS-1:0]                    rsp_resp_q;
 
-  logic      [RD_SLOT_W-1:0]                    alloc_ptr_q;
-  logic      [RD_SLOT_W-1:0]                    free_ptr_q;
-  logic                                         credit_q;
+  logic                                         release_valid_q;
+  logic      [RD_SLOT_W-1:0]                    release_slot_q;
 
   logic      [ RD_SLOTS-1:0]                    id_match;
   logic                                         alloc_blocked;
@@ -74,6 +74,8 @@ module gdv_rd_order
   logic      [ RD_SLOTS-1:0]                    eligible_upper_next;
   logic                                         choice_valid;
   logic      [ RD_SLOTS-1:0]                    upper_q;
+  logic      [RD_SLOT_W-1:0]                    oldest_ptr_q;
+  logic                                         oldest_advance;
   logic      [ RD_SLOTS-1:0]                    choice;
   logic      [RD_SLOT_W-1:0]                    choice_slot;
   logic                                         pick_valid_q;
@@ -82,7 +84,6 @@ module gdv_rd_order
   logic                                         pick_fire;
   rd_pick_t  [ RD_SLOTS-1:0]                    slot_view;
   logic      [   PICK_W-1:0]                    pick_bits;
-  logic                                         release_slot;
 
   function automatic logic [RD_SLOT_W-1:0] onehot_index(input logic [RD_SLOTS-1:0] onehot);
     logic [RD_SLOT_W-1:0] index;
@@ -101,21 +102,6 @@ module gdv_rd_order
       below |= below << step;
     end
     return vector & ~below;
-  endfunction
-
-  // index of the lowest set bit by a tree of halves, so it runs beside lowest_set and not after it
-  function automatic logic [RD_SLOT_W-1:0] lowest_index(input logic [RD_SLOTS-1:0] vector);
-    logic [RD_SLOTS-1:0] found;
-    logic [RD_SLOTS-1:0][RD_SLOT_W-1:0] index;
-    found = vector;
-    index = '0;
-    for (int level = 0; level < RD_SLOT_W; level++) begin
-      for (int node = 0; node < (RD_SLOTS >> (level + 1)); node++) begin
-        index[node] = found[2*node] ? index[2*node] : (index[2*node+1] | RD_SLOT_W'(1 << level));
-        found[node] = found[2*node] || found[2*node+1];
-      end
-    end
-    return index[0];
   endfunction
 
   // predecessor of a new slot with the same id
@@ -157,20 +143,32 @@ module gdv_rd_order
     end
   end
 
-  // slots at or above the free pointer
+  // age pointer, a slot a cycle past picked slots. it skips a free slot only while some slot
+  // waits for its pick, so that it rests where the next read is most likely placed.
+  assign oldest_advance = allocated_q[oldest_ptr_q] ? picked_q[oldest_ptr_q] : ((allocated_q & ~picked_q) != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oldest_ptr_q <= '0;
+    end else if (oldest_advance) begin
+      oldest_ptr_q <= oldest_ptr_q + 1'b1;
+    end
+  end
+
+  // slots at or above the age pointer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upper_q <= '1;
-    end else if (release_slot) begin
-      if (free_ptr_q == RD_SLOT_W'(RD_SLOTS - 1)) begin
+    end else if (oldest_advance) begin
+      if (oldest_ptr_q == RD_SLOT_W'(RD_SLOTS - 1)) begin
         upper_q <= '1;
       end else begin
-        upper_q[free_ptr_q] <= 1'b0;
+        upper_q[oldest_ptr_q] <= 1'b0;
       end
     end
   end
 
-  // oldest first from the free pointer, chosen again every cycle. a pick that fires must be left
+  // oldest first from the age pointer, chosen again every cycle. a pick that fires must be left
   // out, because its picked_q bit is set only in the next cycle. both choices are made and the
   // handshake selects one at the end, to keep it off the search.
   assign candidate = eligible_q & ~picked_q;
@@ -250,27 +248,26 @@ module gdv_rd_order
     end
   end
 
-  // slots leave in ring order
-  assign release_slot = allocated_q[free_ptr_q] && done_q[free_ptr_q];
-
+  // a slot leaves the cycle after its last beat, in any order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_ptr_q <= '0;
-      free_ptr_q  <= '0;
-      credit_q    <= 1'b0;
+      release_valid_q <= 1'b0;
     end else begin
-      if (ingress_order_alloc_valid) begin
-        alloc_ptr_q <= alloc_ptr_q + 1'b1;
-      end
-      if (release_slot) begin
-        free_ptr_q <= free_ptr_q + 1'b1;
-      end
-      credit_q <= release_slot;
+      release_valid_q <= return_order_done_valid;
     end
   end
 
-  assign order_ingress_credit = credit_q;
-  assign order_return_stale   = stale_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_slot_q <= '0;
+    end else if (return_order_done_valid) begin
+      release_slot_q <= return_order_done_slot;
+    end
+  end
+
+  assign order_ingress_credit      = release_valid_q;
+  assign order_ingress_credit_slot = release_slot_q;
+  assign order_return_stale        = stale_q;
 
   // per-slot control
   for (genvar s = 0; s < RD_SLOTS; s++) begin : g_slot
@@ -281,8 +278,8 @@ module gdv_rd_order
     logic regs_hit;
     logic flush_hit;
 
-    assign alloc_hit = ingress_order_alloc_valid && (alloc_ptr_q == RD_SLOT_W'(s));
-    assign release_hit = release_slot && (free_ptr_q == RD_SLOT_W'(s));
+    assign alloc_hit = ingress_order_alloc_valid && (ingress_order_alloc.slot == RD_SLOT_W'(s));
+    assign release_hit = done_q[s];
     assign pick_hit = pick_fire && pick_onehot_q[s];
     assign trk_hit = trk_record && (tracker_order_alloc.slot == RD_SLOT_W'(s));
     assign regs_hit = regs_record && (regs_order_rsp.slot == RD_SLOT_W'(s));

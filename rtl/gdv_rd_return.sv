@@ -157,7 +157,7 @@ module gdv_rd_return
   end
 
   // trackers of an answered slot are settled before its first beat, because once the slot is
-  // released an arrival must no longer find it in the ring.
+  // released an arrival must no longer find it.
   always_comb begin
     for (int i = 0; i < SEGS_PER_SLOT; i++) begin
       arrive_match[i] = arrive_return_valid_a2 && cur_q.seg_valid[i] &&

@@ -157,6 +157,7 @@ module gdv_top
   logic          [NUM_HOSTS-1:0]                                      ingress_route_rd_alloc_valid;
   rd_alloc_t     [NUM_HOSTS-1:0]                                      ingress_route_rd_alloc;
   logic          [NUM_HOSTS-1:0]                                      route_ingress_rd_credit;
+  logic          [NUM_HOSTS-1:0][      RD_SLOT_W-1:0]                 route_ingress_rd_credit_slot;
 
   // window busy accounting
   logic          [NUM_HOSTS-1:0]                                      tracker_ingress_win_dec_valid;
@@ -283,6 +284,7 @@ module gdv_top
         .ingress_route_rd_alloc_valid  (ingress_route_rd_alloc_valid[h]),
         .ingress_route_rd_alloc        (ingress_route_rd_alloc[h]),
         .route_ingress_rd_credit       (route_ingress_rd_credit[h]),
+        .route_ingress_rd_credit_slot  (route_ingress_rd_credit_slot[h]),
         .tracker_ingress_win_dec_valid (tracker_ingress_win_dec_valid[h]),
         .tracker_ingress_win_dec_window(tracker_ingress_win_dec_window[h]),
         .route_ingress_win_dec_valid   (route_ingress_win_dec_valid[h]),
@@ -409,6 +411,7 @@ module gdv_top
       .ingress_route_rd_alloc_valid (ingress_route_rd_alloc_valid),
       .ingress_route_rd_alloc       (ingress_route_rd_alloc),
       .route_ingress_rd_credit      (route_ingress_rd_credit),
+      .route_ingress_rd_credit_slot (route_ingress_rd_credit_slot),
       .tracker_route_rd_alloc_valid (tracker_route_rd_alloc_valid),
       .tracker_route_rd_alloc       (tracker_route_rd_alloc),
       .route_tracker_rd_free_valid  (route_tracker_rd_free_valid),

@@ -5,6 +5,7 @@ module gdv_rd_order_chk
     input logic                                             clk,
     input logic                                             rst_n,
     input logic                                             ingress_order_alloc_valid,
+    input rd_alloc_t                                        ingress_order_alloc,
     // only the slot fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input rd_trk_alloc_t                                    tracker_order_alloc,
@@ -26,7 +27,6 @@ module gdv_rd_order_chk
     input logic          [ RD_SLOTS-1:0][SEGS_PER_SLOT-1:0] seg_arrived_q,
     input logic          [ RD_SLOTS-1:0]                    tail_q,
     input logic          [ RD_SLOTS-1:0]                    id_match,
-    input logic          [RD_SLOT_W-1:0]                    alloc_ptr_q,
     input logic                                             trk_record,
     input logic                                             regs_record,
     input logic                                             flush_record,
@@ -35,13 +35,13 @@ module gdv_rd_order_chk
     input logic                                             order_return_pick_valid,
     input logic                                             return_order_pick_ready,
     input logic          [RD_SLOT_W-1:0]                    pick_slot_q,
-    input logic          [RD_SLOT_W-1:0]                    free_ptr_q,
+    input logic          [RD_SLOT_W-1:0]                    oldest_ptr_q,
     input logic          [ RD_SLOTS-1:0]                    upper_q
 );
 
   // ring discipline
   assert property (@(posedge clk) disable iff (!rst_n)
-    ingress_order_alloc_valid |-> !allocated_q[alloc_ptr_q]);
+    ingress_order_alloc_valid |-> !allocated_q[ingress_order_alloc.slot]);
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(id_match));
   assert property (@(posedge clk) disable iff (!rst_n) (tail_q & ~allocated_q) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (tail_q & picked_q) == '0);
@@ -55,7 +55,7 @@ module gdv_rd_order_chk
   ) && pick_onehot_q[pick_slot_q]);
   assert property (@(posedge clk) disable iff (!rst_n)
     order_return_pick_valid && !return_order_pick_ready |=> order_return_pick_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) upper_q == ({RD_SLOTS{1'b1}} << free_ptr_q));
+  assert property (@(posedge clk) disable iff (!rst_n) upper_q == ({RD_SLOTS{1'b1}} << oldest_ptr_q));
   assert property (@(posedge clk) disable iff (!rst_n)
     return_order_done_valid |-> picked_q[return_order_done_slot] &&
       !done_q[return_order_done_slot]);

@@ -17,6 +17,66 @@ std::string hex_text(uint32_t value) {
   return text;
 }
 
+constexpr size_t kReadSlots = 64;
+constexpr size_t kPassingReads = 4 * kReadSlots;
+
+// single-beat reads of lines 1 to 8 of a page, at most RD_SLOTS - 1 in flight, so that together with the waiting read
+// host 0 never exceeds its slots
+std::string read_past(Env& env, const OpPtr& waiting, uint64_t page, const std::string& what) {
+  std::vector<OpPtr> reads;
+  auto top_up = [&] {
+    size_t in_flight = 0;
+    for (const OpPtr& read : reads) in_flight += read->done ? 0 : 1;
+    while (reads.size() < kPassingReads && in_flight < kReadSlots - 1) {
+      const uint64_t index = reads.size();
+      const uint64_t addr = page + 0x40 * (1 + index % 8) + 0x20 * ((index / 8) % 2);
+      reads.push_back(env.host_read(0, static_cast<uint32_t>(index % 8), addr, 32));
+      ++in_flight;
+    }
+  };
+  auto all_done = [&] {
+    return reads.size() == kPassingReads &&
+           std::all_of(reads.begin(), reads.end(), [](const OpPtr& read) { return read->done; });
+  };
+  top_up();
+  env.on_cycle = top_up;
+  const bool drained = env.run_until(all_done, 20000);
+  env.on_cycle = nullptr;
+  if (!env.error().empty()) return env.error();
+
+  if (!drained) {
+    size_t returned = 0;
+    size_t unanswered = 0;
+    const AxiOp* refused = nullptr;
+    size_t refused_index = 0;
+    for (size_t index = 0; index < reads.size(); ++index) {
+      if (reads[index]->done) {
+        ++returned;
+      } else if (reads[index]->accepted) {
+        ++unanswered;
+      } else if (!refused) {
+        refused = reads[index].get();
+        refused_index = index;
+      }
+    }
+    std::string text = "behind " + what + ": " + std::to_string(returned) + " of " + std::to_string(kPassingReads) +
+                       " reads returned, " + std::to_string(unanswered) + " accepted and unanswered";
+    if (refused) {
+      text += ", read " + std::to_string(refused_index) + " (id " + std::to_string(refused->id) + ", offset " +
+              hex_text(static_cast<uint32_t>(refused->addr & 0xFFFFF)) +
+              ") still not accepted after 20000 cycles, with ARREADY low at " + std::to_string(unanswered + 1) +
+              " reads outstanding of " + std::to_string(kReadSlots) + " slots";
+    }
+    return text;
+  }
+  if (waiting->done) return what + " returned before its write's memory B was released";
+  for (const OpPtr& read : reads) {
+    if (read->rresp.empty() || read->rresp[0] != Resp::okay)
+      return "a read behind " + what + " got an error response";
+  }
+  return {};
+}
+
 // every field of every outbound window written with random bits and read back
 std::string test_out_window_readback(TestRun& run) {
   Env env(run.seed, run.argc, run.argv);
@@ -263,6 +323,64 @@ std::string test_link_cut_bursts(TestRun& run) {
   return finish(env);
 }
 
+// reads of other IDs pass a held FLUSH_SYNC and then a held read, more than RD_SLOTS of them in all
+std::string test_read_slots_behind_sync(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  map_windows(env, 0, 5);
+  if (!env.error().empty()) return env.error();
+  const uint64_t plain = window_base(0, 4);
+  const uint64_t sync_page = plain;
+  const uint64_t held_page = plain + 0x1000;
+
+  // lines the passing reads use, written and retired first
+  for (const uint64_t page : {sync_page, held_page}) {
+    env.host_write(0, 2, page, random_bytes(env.random, 256));
+    env.host_write(0, 2, page + 0x100, random_bytes(env.random, 256));
+    env.host_write(0, 2, page + 0x200, random_bytes(env.random, 64));
+  }
+  if (!env.run_until([&] { return env.idle(); }, 5000)) return stuck(env, "the first writes did not drain");
+
+  bool hold_persistent = true;
+  bool hold_line = false;
+  env.fabric->hold_b = [&](const MemWrite& write) {
+    return (hold_persistent && write.addr == window_xlat(0, 0)) ||
+           (hold_line && write.addr == window_xlat(0, 4) + 0x1000);
+  };
+
+  // FLUSH_SYNC of group 0 waiting for a persistent write
+  env.host_write(0, 1, window_base(0, 0), random_bytes(env.random, 64));
+  OpPtr sync = env.reg_read(0, reg::kFlushSync, 9);
+  if (!env.run_until([&] { return sync->accepted; }, 2000)) return stuck(env, "FLUSH_SYNC not accepted");
+  env.run(50);
+  std::string result = read_past(env, sync, sync_page, "the held FLUSH_SYNC");
+  if (!result.empty()) return result;
+
+  hold_persistent = false;
+  if (!env.wait_op(sync)) return env.error();
+  if (sync->rresp.empty() || sync->rresp[0] != Resp::okay) return "FLUSH_SYNC got an error response";
+  if (Env::read_word(sync) != 0x00010001u)
+    return "FLUSH_SYNC returned " + hex_text(Env::read_word(sync)) + ", expected sequence 1 with success";
+
+  // read held behind a write to its line
+  const std::vector<uint8_t> payload = random_bytes(env.random, 64);
+  hold_line = true;
+  env.host_write(0, 3, held_page, payload);
+  OpPtr held = env.host_read(0, 9, held_page, 32);
+  if (!env.run_until([&] { return held->accepted; }, 2000)) return stuck(env, "the held read was not accepted");
+  env.run(50);
+  result = read_past(env, held, held_page, "the held read");
+  if (!result.empty()) return result;
+
+  hold_line = false;
+  if (!env.wait_op(held)) return env.error();
+  for (size_t byte = 0; byte < 32; ++byte) {
+    if (held->rresp.empty() || held->rresp[0] != Resp::okay || held->rdata[byte] != payload[byte])
+      return "the held read differs from the write ahead of it at byte " + std::to_string(byte);
+  }
+  return finish(env);
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& directed_tests() {
@@ -272,6 +390,7 @@ const std::vector<TestEntry>& directed_tests() {
       {"message_over_firmware", test_message_over_firmware},
       {"outbound_interleave", test_outbound_interleave},
       {"link_cut_bursts", test_link_cut_bursts},
+      {"read_slots_behind_sync", test_read_slots_behind_sync},
   };
   return tests;
 }
