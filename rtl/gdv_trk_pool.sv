@@ -31,7 +31,9 @@ module gdv_trk_pool
   logic [  INDEX_W-1:0]              wr_ptr_q;
   logic [NUM_HOSTS-1:0]              push_valid_q;
   logic [NUM_HOSTS-1:0][INDEX_W-1:0] push_index_q;
-  logic [NUM_HOSTS-1:0][INDEX_W-1:0] push_ptr;
+  logic [NUM_HOSTS-1:0][INDEX_W-1:0] push_ptr_q;
+  logic [NUM_HOSTS-1:0][INDEX_W-1:0] free_ptr;
+  logic [  INDEX_W-1:0]              wr_ptr_d;
   logic [  COUNT_W-1:0]              push_count;
   logic [  COUNT_W-1:0]              free_count;
   logic [NUM_HOSTS-1:0][COUNT_W-1:0] host_count_q;
@@ -61,19 +63,25 @@ module gdv_trk_pool
     end
   end
 
+  // A free's list slot is worked out when the free is registered, from the write pointer that the
+  // pushes of this cycle leave, so no adder sits ahead of the list entry enables.
   always_ff @(posedge clk) begin
     if (free_valid != '0) begin
       push_index_q <= free_index;
+      push_ptr_q   <= free_ptr;
     end
   end
 
   // push slots in host order
   always_comb begin
     push_count = '0;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      push_count = push_count + COUNT_W'(push_valid_q[h]);
+    end
+    wr_ptr_d   = wr_ptr_q + INDEX_W'(push_count);
     free_count = '0;
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
-      push_ptr[h] = wr_ptr_q + INDEX_W'(push_count);
-      push_count  = push_count + COUNT_W'(push_valid_q[h]);
+      free_ptr[h] = wr_ptr_d + INDEX_W'(free_count);
       free_count  = free_count + COUNT_W'(free_valid[h]);
     end
   end
@@ -87,7 +95,7 @@ module gdv_trk_pool
       entry_push = 1'b0;
       entry_data = '0;
       for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
-        if (push_valid_q[h] && (push_ptr[h] == INDEX_W'(i))) begin
+        if (push_valid_q[h] && (push_ptr_q[h] == INDEX_W'(i))) begin
           entry_push = 1'b1;
           entry_data = push_index_q[h];
         end
@@ -113,7 +121,7 @@ module gdv_trk_pool
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
       if (push_count != '0) begin
-        wr_ptr_q <= wr_ptr_q + INDEX_W'(push_count);
+        wr_ptr_q <= wr_ptr_d;
       end
       if (alloc_valid || (free_count != '0)) begin
         free_count_q <= free_count_q + free_count - COUNT_W'(alloc_valid);

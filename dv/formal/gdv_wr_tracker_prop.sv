@@ -799,6 +799,32 @@ module gdv_wr_tracker_prop
       inv_pool_partition,
       live_distinct && (live == ~listed) && (u_wr_pool.wr_ptr_q == WR_TRK_W'(u_wr_pool.rd_ptr_q + listed_count)))
 
+  // a registered free's list slot follows the write pointer, in host order
+  logic wr_push_ptr_ok;
+  logic rd_push_ptr_ok;
+
+  always_comb begin
+    logic [WR_TRK_W-1:0] wr_next;
+    logic [RD_TRK_W-1:0] rd_next;
+    wr_push_ptr_ok = 1'b1;
+    rd_push_ptr_ok = 1'b1;
+    wr_next = u_wr_pool.wr_ptr_q;
+    rd_next = u_rd_pool.wr_ptr_q;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      if (u_wr_pool.push_valid_q[h]) begin
+        wr_push_ptr_ok = wr_push_ptr_ok && (u_wr_pool.push_ptr_q[h] == wr_next);
+        wr_next = wr_next + 1'b1;
+      end
+      if (u_rd_pool.push_valid_q[h]) begin
+        rd_push_ptr_ok = rd_push_ptr_ok && (u_rd_pool.push_ptr_q[h] == rd_next);
+        rd_next = rd_next + 1'b1;
+      end
+    end
+  end
+
+  `GDV_PROVE(inv_pool_push_ptr, wr_push_ptr_ok)
+  `GDV_PROVE(inv_rd_pool_push_ptr, rd_push_ptr_ok)
+
   // allocation flags count the write in stage 2
   logic [POOL_COUNT_W-1:0] spare;
 
