@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "gdv_env.h"
+#include "../../include/gdv_ntb_regs.h"
 
 namespace gdv {
 
@@ -36,6 +37,17 @@ inline void map_windows(Env& env, int host, int count) {
     setup.group = window % 4;
     env.map_window(host, window, setup);
   }
+}
+
+// outbound window (host, window) from firmware space onto host memory, enabled
+inline void map_outbound(Env& env, int host, int window, uint64_t firmware_base, uint32_t size_log2,
+                         uint64_t host_base) {
+  env.apb_write(GDV_AREG_OUT_BASE_LO(host, window), static_cast<uint32_t>(firmware_base));
+  env.apb_write(GDV_AREG_OUT_BASE_HI(host, window), static_cast<uint32_t>(firmware_base >> 32));
+  env.apb_write(GDV_AREG_OUT_SIZE(host, window), size_log2);
+  env.apb_write(GDV_AREG_OUT_XLAT_LO(host, window), static_cast<uint32_t>(host_base));
+  env.apb_write(GDV_AREG_OUT_XLAT_HI(host, window), static_cast<uint32_t>(host_base >> 32));
+  env.apb_write(GDV_AREG_OUT_SET_EN(host), 1u << window);
 }
 
 inline std::string stuck(Env& env, const std::string& what) {

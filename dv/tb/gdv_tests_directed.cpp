@@ -163,12 +163,7 @@ std::string test_message_over_firmware(TestRun& run) {
   const int window = 3;
   const uint64_t firmware_base = 0x00B000000000ull;
   const uint64_t host_base = 0x0000006600000000ull;
-  env.apb_write(GDV_AREG_OUT_BASE_LO(host, window), static_cast<uint32_t>(firmware_base));
-  env.apb_write(GDV_AREG_OUT_BASE_HI(host, window), static_cast<uint32_t>(firmware_base >> 32));
-  env.apb_write(GDV_AREG_OUT_SIZE(host, window), 20);
-  env.apb_write(GDV_AREG_OUT_XLAT_LO(host, window), static_cast<uint32_t>(host_base));
-  env.apb_write(GDV_AREG_OUT_XLAT_HI(host, window), static_cast<uint32_t>(host_base >> 32));
-  env.apb_write(GDV_AREG_OUT_SET_EN(host), 1u << window);
+  map_outbound(env, host, window, firmware_base, 20, host_base);
 
   // doorbell vector unmasked, every peer bit unmasked
   env.reg_write(host, GDV_HREG_MSIX_ADDR_LO(4), static_cast<uint32_t>(msix_address(host, 4)));
@@ -234,13 +229,7 @@ std::string test_outbound_interleave(TestRun& run) {
   const uint64_t firmware_base = 0x00C000000000ull;
   const uint64_t host_base = 0x0000005500000000ull;
   for (int host = 0; host < kHosts; ++host) {
-    const uint64_t base = firmware_base + (uint64_t(host) << 24);
-    env.apb_write(GDV_AREG_OUT_BASE_LO(host, 0), static_cast<uint32_t>(base));
-    env.apb_write(GDV_AREG_OUT_BASE_HI(host, 0), static_cast<uint32_t>(base >> 32));
-    env.apb_write(GDV_AREG_OUT_SIZE(host, 0), 24);
-    env.apb_write(GDV_AREG_OUT_XLAT_LO(host, 0), static_cast<uint32_t>(host_base));
-    env.apb_write(GDV_AREG_OUT_XLAT_HI(host, 0), static_cast<uint32_t>(host_base >> 32));
-    env.apb_write(GDV_AREG_OUT_SET_EN(host), 1);
+    map_outbound(env, host, 0, firmware_base + (uint64_t(host) << 24), 24, host_base);
   }
   if (!env.error().empty()) return env.error();
 
