@@ -1,22 +1,42 @@
 Known issues
 ============
 
-Every failing test, missed target and feature not yet built is listed here with its reason. A test listed in
-``dv/tests/known_issues.txt`` still runs in ``make test`` and is reported as ``XFAIL`` without failing the run. No
-test is listed there in this revision.
+Every failing test, missed target, check not run in CI and weakness found in the design is listed here with its
+reason. A test listed in ``dv/tests/known_issues.txt`` still runs in ``make test`` and is reported as ``XFAIL``
+without failing the run. No test is listed there in this revision.
 
-Timing margin
--------------
+Missed targets
+--------------
 
-``make synth`` meets 1,876 ps at the ASAP7 slow corner with +37 ps of setup slack on the netlist, and the tool's
-layout estimate (wires, clock tree, port buffers) leaves +6 ps. The worst paths run from the flush rings into the
-coalescing batch registers (``u_flush/.../u_ring/seq_done_q`` to ``u_batch/timer_q``). The margin is too thin to
-expect a routed design to close without further work. The next steps are to take the join decision out of the batch
-timer update and to register the ring's "head ready and not stale" flag. Slack also moves by up to about 100 ps
-between runs, because synthesis spends spare time on area.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
 
-Checks not yet in CI
---------------------
+   * - Target
+     - Best figure and reason
+   * - Timing margin after synthesis
+     - Every path should meet 1,876 ps with at least 190 ps (10% of the period) to spare, because slack moves by about
+       100 ps between synthesis runs. After four passes of RTL fixes ``make synth`` gives +49 ps worst setup slack
+       with no failing endpoint, +6 ps by the layout estimate, and 495 endpoints under 190 ps, most of them in the
+       scheduler queues and the host ingress units. Every unit that was laid out met timing at both corners. The
+       figures of every pass are in the synthesis document.
+   * - Layout of the whole block
+     - The whole block (555,280 cells) did not finish within an hour on this machine. Placement took 25 minutes and
+       the run was stopped at 41 minutes during clock tree repair with 1 GB of memory left. The block is laid out
+       unit by unit at full size instead.
+   * - Layout of gdv_wr_tracker
+     - Six of the seven units pass (every net routed, no router violation, no negative setup or hold slack at WC and
+       BC). gdv_wr_tracker ends with router violations at the signal pins of the ``fakeregfile_128x64`` column whose
+       pin edge is 0.2 um from an M5 VSS strap: 9 with one short on an earlier revision, 365 with two shorts on this
+       one, so its timing was not extracted. The best run, with another placement seed on the earlier revision, left
+       6 violations and met timing (WC setup +32 ps, BC hold +34 ps). The macro placement or the power grid must keep
+       the pin edges clear of the straps.
+   * - One call of ``make pnr``
+     - The layout, equivalence and gate-level steps were run one at a time on this revision (``make pnr-unit`` per
+       unit, ``make equiv``, ``make gate``), not as one call of ``make pnr``.
+
+Checks outside CI
+-----------------
 
 .. list-table::
    :header-rows: 1
@@ -24,44 +44,51 @@ Checks not yet in CI
 
    * - Check
      - Reason
-   * - ``make coverage``
-     - One complete run took 22 minutes on a loaded machine, more than CI allows in this revision. It measured
-       99.0% of lines and 98.6% of branches of ``rtl/`` and still ends in FAIL, because the RAM mapping testbench
-       (``dv/unit/ram_map``) stops at its line 245 in the Verilator coverage build on seeds 1 to 3, while it passes
-       in ``make test`` under the simulator. The cause has not been looked at. The test plan's cover points were
-       not checked in that run because of the failed step.
-   * - ``make mutants`` for the ingress, response router, registers and outbound
-     - The rows of these units are caught by top-level tests, and each needs a harness build of its own, so the 22
-       rows take longer than CI allows in this revision. Run by hand, rows 01, 03 and 04 were killed and row 02
-       survived. Row 02 changes ``offset - HREG_GRP_BASE`` to ``offset + HREG_GRP_BASE`` in the ingress register
-       decode, and only bits 6 to 0 of the result are used, which the two forms share, so the row is expected to be
-       equivalent. The proof has not been run. The other rows have not been run.
    * - ``make synth``
-     - Synthesis of the full design takes about four minutes and 2 GB. It is run by hand before a release.
+     - Synthesis of the full design takes about six minutes and 2 GB. It is run by hand before a release.
+   * - ``make pnr``
+     - Layout of the seven units, each with its own synthesis, takes about an hour on this machine, and the
+       equivalence check and the gate-level test that it runs afterwards about a quarter of an hour.
    * - ``make model``
      - The protocol models run outside CI by design. The flush model with two clears takes about eight minutes and
        is run by hand after a change to the clear rules.
+   * - ``make mutant-equiv``
+     - The equivalence proofs of mutant rows 02 and 30 take about four minutes each. They are run when the lines of
+       those rows change.
 
-Not yet built
--------------
+Weaknesses
+----------
 
 .. list-table::
    :header-rows: 1
    :widths: 25 75
 
    * - Item
-     - Reason
-   * - ``make pnr``
-     - Place and route, equivalence of the routed netlist with the RTL, the gate-level top-level test and the
-       start from unknown state in gate-level simulation are not written yet.
-   * - Read held share
-     - No test reports the share of reads held by the line table under write load, which the design review row on
-       the line table asks for.
-   * - Two-host read bandwidth
-     - ``perf_reads`` measures four hosts reading. The two-host figure of the design review row on read buffer
-       banking is not reported at the top level (the response router was measured at one beat per cycle per host
-       port with two hosts in a unit-level run).
-   * - Barrier compare range
-     - A register operation's barrier is compared with the retire sequence by a wrap-safe compare that is valid
-       over half the sequence range (256 retirements). An operation is released within a few cycles of its barrier
-       being reached, so the range is not approached, but no assertion checks it.
+     - Description
+   * - Small reads
+     - The read return leaves one idle cycle between read slots, so 32-byte reads, register reads and FLUSH_SYNC
+       answers return at most half a beat per cycle on one host port, even with one host active.
+   * - ``hin_wready`` path
+     - ``hin_wready`` depends combinationally on the W buffer's write arbiter, which spans the four hosts. The path
+       meets timing in synthesis, but it ends at a port with an output budget and is deeper than the other READY
+       paths.
+   * - Bounded proofs
+     - The proof of the read side of the ordering point is bounded at depth 12, and the proof of the flush records at
+       depth 8. The read-side invariants are checked in simulation only.
+   * - Coverage waiver
+     - The default arm of the MSI-X field decode (``gdv_regs_host.sv``, line 241) is waived as unreachable, but the
+       coverage run reports it hit once per test in host 0. The cause has not been traced.
+   * - Scoreboard sequence wrap
+     - The scoreboard matches a record to the oldest flush with its sequence number, so more than 65,536 flushes of
+       one group with no record between them would be matched wrongly. No test does this.
+   * - Flush unit testbench
+     - Its per-cycle task is expanded at about 140 call sites, which makes the coverage build of that testbench
+       large, so the coverage build turns off gate optimization for it.
+   * - RTL style
+     - About 20 comments are capitalized sentences, several widths and fields in ``gdv_regs_host``, ``gdv_regs_apb``
+       and ``gdv_outbound_port`` are literal numbers, ``gdv_mem_sched`` has an unused ``host_link_up`` input and
+       ``gdv_host_ingress`` an unused ``HOST`` parameter, and pipeline stages are marked by prefixes in some units
+       and suffixes in others.
+   * - Protocol model counterexamples
+     - The counterexamples of the protocol models became directed cases in the unit testbenches, not files in
+       ``dv/tests/cases``.

@@ -241,45 +241,51 @@ Timing margin
 
 Because slack moves by up to about 100 ps between runs, a path that meets the clock by less than 10% of the period
 (190 ps) after synthesis is treated as failing and fixed in the RTL. The clock is not relaxed, and the constraints
-still hold no timing exception. The figures below come from four runs of ``make synth`` on the full design: the RTL
-before this work and after each of three sets of fixes. In the first three runs the count of endpoints under 190 ps
+still hold no timing exception. The figures below come from five runs of ``make synth`` on the full design: the RTL
+before this work and after each of four sets of fixes. In the first three runs the count of endpoints under 190 ps
 was read from an endpoint report with that bound, taken in the same runs. The target now writes that report itself
 (``margin.rpt``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 32 17 17 17 17
+   :widths: 24 15 15 15 15 16
 
    * - Result
      - Before
      - First pass
      - Second pass
      - Third pass
+     - Fourth pass
    * - Worst setup slack after synthesis
      - -129 ps
      - -158 ps
      - -37 ps
      - +74 ps
+     - +49 ps
    * - Total negative slack after synthesis
      - -4,243 ps over 132 endpoints
      - -730 ps over 16 endpoints
      - -37 ps over 1 endpoint
+     - none
      - none
    * - Worst setup slack by the layout estimate
      - +21 ps
      - +6 ps
      - +10 ps
      - +10 ps
+     - +6 ps
    * - Endpoints with a slack under 190 ps
      - 2,027
      - 2,843
      - 2,196
      - 872
+     - 495
    * - Cells and cell area including macros
      - 557,863 and 96,949 um2
      - 559,348 and 97,225 um2
      - 559,056 and 97,217 um2
      - 561,543 and 97,591 um2
+     - 566,315 and 98,034 um2
 
 .. list-table:: Paths fixed
    :header-rows: 1
@@ -391,6 +397,12 @@ read return entry into the R data register (228 endpoints, +160 ps) and the APB 
 +188 ps), because synthesis slack moves between runs. The outbound write lookup issue register into itself stays at
 +154 ps (67 endpoints). The latest path by the layout estimate is the same as after the second pass, with 10 ps to
 spare.
+
+The read slots were then made to return out of order, and a run on that RTL gave -35 ps at the read tracker free list
+(7 endpoints, 3,069 under 190 ps). The fourth pass works out a freed tracker's list slot when the free is registered,
+so no adder sits ahead of the list entry enables. The fourth-pass run is of the RTL of this revision. Its worst
+endpoint is the AW queue head of a host (``u_sched/g_host[1].u_aw_queue/head_q``, +49 ps), and 285 of the 495
+endpoints under 190 ps are in the scheduler and 171 in the host ingress units.
 
 Equivalence and gate level
 --------------------------
@@ -697,3 +709,106 @@ macros. Both macros stand in one column, whose pin edge lies 0.2 um from an M5 V
 other columns were routed cleanly. Extraction refused the short, so the flow stopped before the final report and no
 slack was measured. A further run with another seed for the flow (``OR_SEED`` 7) left 6 violations at the same
 column, without a short, and reached sign-off with every net routed and +32 ps worst setup slack at WC.
+
+Runs on this revision
+---------------------
+
+The fourth timing pass and the change that returns read slots out of order came after the layout, equivalence and
+gate-level runs above, so every unit was laid out and checked again on the RTL of this revision, with the settings
+above and three cores a run on a machine that was otherwise lightly loaded. The synthesis figures of this revision are
+those of the fourth pass in the timing margin table.
+
+.. list-table:: Layout and equivalence by unit, this revision
+   :header-rows: 1
+
+   * - Unit
+     - Cells routed
+     - Area (um2)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Flow, min
+     - Layout
+     - Equivalence
+   * - gdv_host_ingress
+     - 26,354
+     - 3,245
+     - +530
+     - +61
+     - +926
+     - +21
+     - 1.9
+     - Pass
+     - Routed netlist proved
+   * - gdv_wr_tracker
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - 13
+     - Fail
+     - Synthesized netlist proved
+   * - gdv_flush
+     - 30,611
+     - 4,302
+     - +725
+     - +67
+     - +930
+     - +25
+     - 1.9
+     - Pass
+     - Routed netlist proved
+   * - gdv_mem_sched
+     - 46,894
+     - 8,269
+     - +331
+     - +70
+     - +840
+     - +12
+     - 3.3
+     - Pass
+     - Routed netlist proved
+   * - gdv_resp_route
+     - 220,742
+     - 40,577
+     - +218
+     - +53
+     - +916
+     - +7
+     - 14.5
+     - Pass
+     - Routed netlist proved
+   * - gdv_outbound
+     - 78,669
+     - 9,214
+     - +214
+     - +62
+     - +827
+     - +18
+     - 4.8
+     - Pass
+     - Routed netlist proved
+   * - gdv_regs
+     - 104,775
+     - 14,044
+     - +153
+     - +76
+     - +686
+     - +37
+     - 6.9
+     - Pass
+     - Routed netlist proved
+
+gdv_wr_tracker again ends with router violations, 365 on this revision (194 metal spacing, 79 end-of-line spacing and
+40 corner spacing on M4, and a few on M5 and V4, two of them shorts), around the same ``fakeregfile_128x64`` column.
+Extraction refused the shorts, so no slack was measured. The best run of this unit remains the one with ``OR_SEED`` 7
+above.
+
+``make gate`` on the netlist of the fourth-pass synthesis passed both checks: the reset from unknown values and
+``flush_record``.
+
+These runs called the steps of ``make pnr`` one at a time: ``make pnr-unit`` for each unit, ``make equiv`` with the
+routed netlists, and ``make gate``. One call of ``make pnr`` over the whole list has not been run.

@@ -57,37 +57,53 @@ Each feature below is exercised by the tests named in doc/test_plan.rst.
 make lint elab test coverage formal mutants
 ```
 
-`make lint` runs Verilator with `-Wall` and slang on the full-size build and on the reduced build used by the proofs,
-`make elab` reads the whole design with the synthesis tool and refuses latches, combinational loops and undriven or
-multiply driven nets, and `make test` runs the unit testbenches, the reference model's self-test and the top-level suite and ends with a line
-`N passed, N failed`, `make formal` runs the proofs, and `make mutants` runs the deliberate test bugs of the units
-that have a testbench of their own (`MUTANT_UNITS` names others). Outside CI, `make coverage` measures line and branch coverage, `make synth` synthesizes the
-design for ASAP7 and `make model` runs the protocol models. The tools that run each step, and their
-versions, are listed in tools/README.rst.
+This is the command that CI runs. `make lint` runs Verilator with `-Wall` and slang on the full-size build and on the
+reduced build used by the proofs, and checks that `rtl/` is formatted as Verible formats it. `make elab` reads the
+whole design with the synthesis tool and refuses latches, combinational loops and undriven or multiply driven nets.
+`make test` runs the unit testbenches, the reference model's self-test and the top-level suite, and ends with a line
+`N passed, N failed`. `make coverage` measures line and branch coverage of `rtl/` with Verilator over the same tests
+and checks the test plan's cover points and the checkers' cover properties. `make formal` runs the proofs and their
+concurrent twins in simulation, and `make mutants` runs the 30 deliberate test bugs of the mutant table.
+
+Outside CI, `make synth` synthesizes the full design for ASAP7, `make pnr` lays out the seven units and then runs
+`make equiv` (equivalence of each unit's netlist with its RTL) and `make gate` (the synthesized block at gate level),
+`make model` runs the protocol models and `make mutant-equiv` the equivalence proofs of two mutant rows. The tools
+that run each step, and their versions, are listed in tools/README.rst.
 
 ## Documents
 
 - doc/interface.rst: ports, registers and behaviour, the reference for verification.
 - doc/design_review.rst: the cases found in the plan and the tests that cover them.
-- doc/test_plan.rst: features, tests and cover points.
-- doc/known_issues.rst: failing tests, missed targets and features not yet built.
+- doc/test_plan.rst: features, tests, cover points and coverage.
+- doc/synthesis.rst: synthesis, timing margin, layout, equivalence and gate level.
+- doc/known_issues.rst: missed targets, checks outside CI and weaknesses.
 
 ## Results
 
-Each figure was measured by the make target named beside it, on the RTL of this revision.
+Each figure was measured on the RTL of this revision by the make target named beside it. doc/synthesis.rst gives
+the synthesis, layout, equivalence and gate-level runs in full.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Memory W utilization, four hosts writing back-to-back 256-byte bursts, B after 300-800 ns | at least 92% over 200,000 cycles | 100.00% | `make test` (perf_throughput) |
 | Write byte shares at weights 1:1:1:1 | within 2 points | 25.00% each | `make test` (perf_fairness_equal) |
 | Write byte shares at weights 4:2:1:1 | within 2 points | 50.00, 25.00, 12.50, 12.50% | `make test` (perf_fairness_weighted) |
-| Throughput of hosts 1-3 with host 0's B held 50 us | lose at most 5% | gain about 31% each | `make test` (perf_isolation) |
-| Record AW after the last covered B, outbound idle | at most 20 cycles | 5 cycles | `make test` (perf_flush_latency) |
-| FLUSH_SYNC R after the last covered B | at most 12 cycles | 8 cycles | `make test` (perf_flush_latency) |
+| Throughput of hosts 1-3 with host 0's B held 50 us | lose at most 5% | gain 31.2% each | `make test` (perf_isolation) |
+| Record AW after the last covered B, outbound idle | at most 20 cycles | 6 cycles | `make test` (perf_flush_latency) |
+| FLUSH_SYNC R after the last covered B | at most 12 cycles | 9 cycles | `make test` (perf_flush_latency) |
 | Memory R utilization, four hosts reading 256-byte bursts | no target | 99.95% | `make test` (perf_reads) |
-| Memory W utilization, 256-byte writes at offset 0xC0 | no target | 98.76% | `make test` (perf_unaligned) |
-| Worst setup slack at 1,876 ps, ASAP7 slow corner, after synthesis | no negative slack | +37 ps (+6 ps by the layout estimate) | `make synth` |
-| Cell area including RAM macros | none | 96,361 um2, 556,472 cells | `make synth` |
+| Memory R utilization, two hosts reading 256-byte bursts | no target | 94.77% | `make test` (perf_reads_two) |
+| Reads held by the line table, at 22.5% memory W load | no target | 16.89% (679 of 4,019 reads) | `make test` (perf_read_held) |
+| Memory W utilization, 256-byte writes at offset 0xC0 | no target | 94.12% | `make test` (perf_unaligned) |
+| Lines and branches of `rtl/` | at least 90% each | 99.0% of lines, 98.8% of branches, every cover point and cover property reached | `make coverage` |
+| Mutant rows killed or proved equivalent | every row | 28 killed, 2 proved equivalent, none waived | `make mutants`, `make mutant-equiv` |
+| Proofs at 2 hosts, 2 groups, 8 trackers | pass | 3 unbounded, 2 bounded (depths 12 and 8), all pass | `make formal` |
+| Worst setup slack at 1,876 ps, ASAP7 slow corner, after synthesis | no negative slack, 190 ps aimed for | +49 ps (+6 ps by the layout estimate), 495 endpoints under 190 ps | `make synth` |
+| Cells and area including RAM macros | none | 566,315 cells, 98,034 um2 | `make synth` |
+| Layout at WC and BC, unit by unit | every net routed, no router violation, no negative slack | 6 of 7 units pass (worst WC setup +153 ps, worst BC hold +7 ps), gdv_wr_tracker ends with router violations | `make pnr` (`make pnr-unit` per unit) |
+| Netlist equal to the RTL | proved | the 6 routed units and the synthesized gdv_wr_tracker proved | `make equiv` |
+| Synthesized block at gate level | flush_record passes, control outputs known after reset | both pass | `make gate` |
 
-Place and route, equivalence of the routed netlist and gate-level simulation have not been run. doc/known_issues.rst
-lists what is open.
+The block is not yet at release 1.0: the layout of gdv_wr_tracker fails, the whole block was not laid out in one
+piece, and 495 endpoints keep less than 190 ps of setup slack after synthesis. doc/known_issues.rst lists what is
+open.
