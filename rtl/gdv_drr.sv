@@ -52,8 +52,8 @@ module gdv_drr #(
   logic                        refill_round;
   logic                        refill;
 
-  // The limit and the refilled sum are registered, so a weight write takes effect one cycle late.
-  // The weights change only on register writes and would otherwise start every arbitration path.
+  // the limit and the refilled sum are registered, so a weight write takes effect one cycle late.
+  // the weights change only on register writes and would otherwise start every arbitration path.
   always_comb begin
     for (int h = 0; h < N; h++) begin
       quantum[h]    = (weight[h] == '0) ? WEIGHT_W'(1) : weight[h];
@@ -69,7 +69,7 @@ module gdv_drr #(
     end
   end
 
-  // Payment checks, with and without a refill. The refilled deficit before the limit is kept in
+  // payment checks, with and without a refill. The refilled deficit before the limit is kept in
   // a register of its own, so no adder sits ahead of the limit.
   always_comb begin
     for (int h = 0; h < N; h++) begin
@@ -80,7 +80,7 @@ module gdv_drr #(
     end
   end
 
-  // A new round starts when no ready host can pay for its head. Both rounds are arbitrated side
+  // a new round starts when no ready host can pay for its head. Both rounds are arbitrated side
   // by side from the same pointer, so the refill decision only selects the winner.
   assign refill_round = (ready != '0) && (send_now == '0);
   assign refill = advance && refill_round;
@@ -126,7 +126,7 @@ module gdv_drr #(
     end
   end
 
-  // Deficits, cleared while the host is idle. The grant and the refill pick a finished value
+  // deficits, cleared while the host is idle. The grant and the refill pick a finished value
   // through AND-OR selects, which keeps synthesis from sharing one adder behind them.
   always_comb begin
     for (int h = 0; h < N; h++) begin
@@ -148,7 +148,7 @@ module gdv_drr #(
     end
   end
 
-  // Payment checks for every possible cost, compared one cycle ahead. The head cost then only
+  // payment checks for every possible cost, compared one cycle ahead. The head cost then only
   // selects a registered result, which keeps a magnitude compare off the grant.
   always_comb begin
     for (int h = 0; h < N; h++) begin

@@ -62,7 +62,7 @@ module gdv_flush_batch
   assign timer_idle = (open_q && !timer_zero) ? timer_q - 1'b1 : timer_q;
   assign join_batch = '{tag: join_tag, seq: join_seq, err: head_err};
 
-  // Both outcomes are formed ahead of the join, which arrives late from the ring head and only
+  // both outcomes are formed ahead of the join, which arrives late from the ring head and only
   // selects between them.
   assign idle_expired = open_q && timer_zero;
   assign idle_close = idle_expired && record_room;

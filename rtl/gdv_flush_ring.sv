@@ -82,7 +82,7 @@ module gdv_flush_ring
   logic                          new_after_head;
   logic                          clear_at_head_d;
 
-  // Head state for the next cycle, taken from the flops of both possible heads so that complete
+  // head state for the next cycle, taken from the flops of both possible heads so that complete
   // only selects. A flush therefore completes one cycle after its epoch goes idle. Busy and the
   // epoch error settle together, so the registered error is the one seen at completion.
   assign head_after     = head_q + 1'b1;
@@ -111,7 +111,7 @@ module gdv_flush_ring
 
   // ring head
   assign head_seq         = seq_done_q + 1'b1;
-  // The stale mark lags the link by a cycle. A flush completed in the first cycle of a link-down
+  // the stale mark lags the link by a cycle. A flush completed in the first cycle of a link-down
   // still gets no record or answer, because the batch and the response port drop it then.
   assign head_stale       = head_stale_q;
   assign head_needs_port  = head_entry_q.sync && !head_stale;

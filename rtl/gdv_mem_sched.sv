@@ -100,7 +100,7 @@ module gdv_mem_sched
   logic    [NUM_HOSTS-1:0]                   wbuf_burst_drop;
   logic                                      wbuf_wq_full;
 
-  // Link-down needs no action here. A burst cut short arrives with drop set on its last row and a
+  // link-down needs no action here. A burst cut short arrives with drop set on its last row and a
   // read of a fallen link still runs so that its tracker can be freed.
   /* verilator lint_off UNUSEDSIGNAL */
   logic    [NUM_HOSTS-1:0]                   link_unused;

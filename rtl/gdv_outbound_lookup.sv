@@ -229,7 +229,7 @@ module gdv_outbound_lookup
   assign issue_fire = lookup_issue_valid && issue_lookup_ready;
   assign entry_inc = issue_fire ? ((entry_hit != '0) ? entry_hit : entry_free_first) : '0;
 
-  // Both count steps are formed from flops, so the late issue and done only select one.
+  // both count steps are formed from flops, so the late issue and done only select one.
   logic [OUT_ID_ENTRIES-1:0][OUT_INFLIGHT_W-1:0] entry_count_up;
   logic [OUT_ID_ENTRIES-1:0][OUT_INFLIGHT_W-1:0] entry_count_down;
 
@@ -273,7 +273,7 @@ module gdv_outbound_lookup
     end
   end
 
-  // The free slot under each write pointer takes the issue window in every cycle, and holds it
+  // the free slot under each write pointer takes the issue window in every cycle, and holds it
   // only once the pointer moves. This keeps the late issue off the ring write enables.
   always_ff @(posedge clk) begin
     for (int e = 0; e < OUT_ID_ENTRIES; e++) begin

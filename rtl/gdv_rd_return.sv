@@ -398,7 +398,7 @@ module gdv_rd_return
 
   assign hin_rvalid = rvalid_q;
   assign hin_rid = rid_q;
-  // The data of a stale beat is cleared behind its register, because the stale lookup would
+  // the data of a stale beat is cleared behind its register, because the stale lookup would
   // otherwise steer every data pin.
   assign hin_rdata = rstale_q ? '0 : rdata_q;
   assign hin_rresp = rresp_q;

@@ -73,7 +73,7 @@ module gdv_regs_host
   assign queue_push = tracker_regs_op_valid && (tracker_regs_op.host == HOST_W'(HOST)) &&
       !tracker_regs_op.stale && host_link_up;
 
-  // A link-down empties the queue, so ops accepted before it have no effect. The head sits in a
+  // a link-down empties the queue, so ops accepted before it have no effect. The head sits in a
   // register, because its decode starts the register and doorbell paths.
   gdv_sched_queue #(
       .WIDTH     ($bits(reg_op_t)),

@@ -36,14 +36,14 @@ module gdv_sched_queue #(
     return (ptr == PTR_W'(BODY_DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  // The head sits in its own register, so a pop selects only between the body head and the
+  // the head sits in its own register, so a pop selects only between the body head and the
   // push data. Every push moves the write pointer, and one that goes straight to the head moves
   // the read pointer past its slot as well. This keeps the pop off the write pointer.
   assign body_empty = (count_q <= COUNT_W'(head_valid_q));
   assign head_load  = !head_valid_q || pop;
   assign body_pop   = head_load && (!body_empty || push);
 
-  // The free slot takes the push data in every cycle, pushed or not, and holds an entry only once
+  // the free slot takes the push data in every cycle, pushed or not, and holds an entry only once
   // the pointer moves. This keeps the late push and pop off the storage write enables.
   always_ff @(posedge clk) begin
     for (int i = 0; i < BODY_DEPTH; i++) begin

@@ -63,7 +63,7 @@ module gdv_trk_pool
     end
   end
 
-  // A free's list slot is worked out when the free is registered, from the write pointer that the
+  // a free's list slot is worked out when the free is registered, from the write pointer that the
   // pushes of this cycle leave, so no adder sits ahead of the list entry enables.
   always_ff @(posedge clk) begin
     if (free_valid != '0) begin

@@ -1,7 +1,7 @@
 module gdv_wbuf
   import gdv_pkg::*;
 #(
-    // Segments issued ahead of memory W keep their rows in the host rings. A deeper queue lets a
+    // segments issued ahead of memory W keep their rows in the host rings. A deeper queue lets a
     // heavy host's ring fill with issued rows, which skews the shares when memory W backs up.
     parameter int unsigned WQ_DEPTH = 4
 ) (
@@ -150,7 +150,7 @@ module gdv_wbuf
     end
   end
 
-  // The row write is registered and lands one cycle after the grant, because the grant fans out
+  // the row write is registered and lands one cycle after the grant, because the grant fans out
   // to every data pin. A row is read no earlier than two cycles after its burst completes.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,7 +167,7 @@ module gdv_wbuf
     end
   end
 
-  // Issues and drops arrive as one-hot grants, with the row count of every queue head. The
+  // issues and drops arrive as one-hot grants, with the row count of every queue head. The
   // per-host sums are formed ahead of the grant, which then only selects them.
   assign issue_hit   = sched_wbuf_issue_grant;
   assign drop_hit    = sched_wbuf_drop_grant;
@@ -189,7 +189,7 @@ module gdv_wbuf
     end
   end
 
-  // Dropped rows go back to the ring only once every row issued before them has been read,
+  // dropped rows go back to the ring only once every row issued before them has been read,
   // because the write pointer would otherwise wrap onto rows still waiting for memory W.
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
@@ -268,7 +268,7 @@ module gdv_wbuf
     end
   end
 
-  // The issue enters the w queue a cycle after its grant, which arrives late and would otherwise
+  // the issue enters the w queue a cycle after its grant, which arrives late and would otherwise
   // steer the queue and the read registers. The registered issue counts as queued.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -25,7 +25,7 @@ module gdv_wbuf_arb #(
   logic [N-1:0]               grant_fill;
   logic                       refill;
 
-  // The quantum and limit are registered, so a weight write takes effect one cycle late. The
+  // the quantum and limit are registered, so a weight write takes effect one cycle late. The
   // weights change only on register writes and would otherwise start the write port path.
   always_comb begin
     for (int h = 0; h < N; h++) begin
