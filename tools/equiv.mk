@@ -5,6 +5,8 @@ EQUIV_TOOL ?= eqcheck
 EQUIV_UNITS ?= gdv_host_ingress gdv_wr_tracker gdv_flush gdv_mem_sched gdv_resp_route gdv_outbound gdv_regs
 EQUIV_OUT ?= $(BUILD)/equiv
 EQUIV_THREADS ?= 4
+# units proved at once
+EQUIV_JOBS ?= 2
 EQUIV_WALL ?= 3600
 EQUIV_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 
@@ -31,9 +33,11 @@ equiv:
 	@rm -rf $(EQUIV_OUT)/results
 	@mkdir -p $(EQUIV_OUT)/results
 	@status=0; for pair in $(equiv_pairs); do \
-	  case $$pair in *=*) ;; *) echo "equiv: $$pair is not a unit=path pair"; status=1; continue ;; esac; \
-	  $(MAKE) --no-print-directory equiv-unit EQUIV_UNIT=$${pair%%=*} EQUIV_NETLIST=$${pair#*=} || status=1; \
+	  case $$pair in *=*) ;; *) echo "equiv: $$pair is not a unit=path pair"; status=1 ;; esac; \
 	done; \
+	printf '%s\n' $(equiv_pairs) | grep = | xargs -P $(EQUIV_JOBS) -I PAIR sh -c \
+	  'pair=PAIR; $(MAKE) --no-print-directory equiv-unit EQUIV_UNIT=$${pair%%=*} EQUIV_NETLIST=$${pair#*=}' \
+	  || status=1; \
 	cat $(EQUIV_OUT)/results/*.txt 2>/dev/null; \
 	test -n "$$(cat $(EQUIV_OUT)/results/*.txt 2>/dev/null)" || { echo "equiv: no unit was checked"; status=1; }; \
 	exit $$status

@@ -4,9 +4,10 @@ PNR_DEFAULT_GOAL := $(.DEFAULT_GOAL)
 PNR_TOOL ?= /usr/local/bin/laypnr
 PNR_CONFIG := syn/config.mk
 PNR_OUT ?= build/pnr
-# unit by unit, because the whole block is too slow for the hour each run is given
-PNR_UNITS ?= gdv_host_ingress gdv_wr_tracker gdv_flush gdv_mem_sched gdv_resp_route gdv_outbound gdv_regs
-PNR_CORES ?= 4
+# unit by unit, because the whole block is too slow for the hour each run is given, longest first
+PNR_UNITS ?= gdv_resp_route gdv_regs gdv_wr_tracker gdv_outbound gdv_mem_sched gdv_host_ingress gdv_flush
+PNR_CORES ?= 3
+PNR_JOBS ?= 3
 PNR_LIMIT ?= 3600
 PYTHON ?= python3
 
@@ -14,17 +15,19 @@ pnr_results = $(abspath $(PNR_OUT))/$(1)/results/asap7/$(1)/base
 PNR_NETLISTS = $(foreach unit,$(PNR_UNITS),$(unit)=$(call pnr_results,$(unit))/6_final.v)
 PNR_STAGES = $(foreach unit,$(PNR_UNITS),$(unit)=$(abspath $(PNR_OUT))/$(unit)/synth/stages)
 
-.PHONY: pnr pnr-unit pnr-layout
+.PHONY: pnr pnr-unit pnr-layout $(addprefix pnr-unit-,$(PNR_UNITS))
 
-# every unit is laid out and reported before the equivalence check and the gate-level test
+# every unit is laid out and reported before the equivalence check and the gate-level test, PNR_JOBS units at a time
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -x $(PNR_TOOL) || { echo "pnr: $(PNR_TOOL) not found"; exit 1; }
-	@status=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
-	done; \
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
 	$(MAKE) --no-print-directory equiv gate PNR_NETLISTS="$(PNR_NETLISTS)" PNR_STAGES="$(PNR_STAGES)" || status=1; \
 	exit $$status
+
+$(addprefix pnr-unit-,$(PNR_UNITS)): pnr-unit-%:
+	@$(MAKE) --no-print-directory pnr-unit PNR_UNIT=$*
 
 pnr-unit:
 	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(PNR_UNIT) SYNTH_OUT=$(PNR_OUT)/$(PNR_UNIT)/synth \
