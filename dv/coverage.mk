@@ -9,8 +9,7 @@ COV_FLAGS := --coverage-line --coverage-user
 # compiler takes many minutes over even at -O0.
 COV_FLAGS += --output-split-cfuncs 1000
 
-# Testbench lines are never counted, so they carry no points. Verilator copies a task body into every call,
-# and the flush testbench would otherwise hold several hundred thousand points.
+# lines of the testbenches and macro models are not counted
 COV_FLAGS += $(COV_BUILD)/testbench.vlt
 
 define COV_TESTBENCH_VLT
@@ -322,16 +321,12 @@ coverage-top: $(COV_TOP_OBJ)/Vgdv_top
 coverage-unit: $(addprefix $(COV_BUILD)/results/unit_,$(addsuffix .txt,$(UNIT_TESTS)))
 	@! grep -h '^FAIL' $^
 
-# Verilator's gate optimization takes most of the verilation time of the flush testbench, whose per-cycle task
-# is copied into every call, so it is turned off there.
-COV_UNIT_FLAGS_flush := -fno-gate
-
 # The seeds take seconds, so the unit models are compiled without optimization, which takes a quarter of the time.
 $(COV_BUILD)/results/unit_%.txt: $(COV_BUILD)/testbench.vlt
 	@mkdir -p $(@D) $(COV_DATA) $(COV_BUILD)/unit/$*
 	@rm -f $(COV_BUILD)/unit/$*/tb $(COV_BUILD)/unit/$*/seed*.result
 	@$(COV_NICE) $(VERILATOR) --cc --exe --main --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
-	  $(COV_FLAGS) $(COV_UNIT_FLAGS_$*) -F $(RTL_LIST) -F $(CHECKER_LIST) -F dv/unit/$*/files.f --top-module tb_gdv_$* \
+	  $(COV_FLAGS) -F $(RTL_LIST) -F $(CHECKER_LIST) -F dv/unit/$*/files.f --top-module tb_gdv_$* \
 	  -Mdir $(COV_BUILD)/unit/$* -o tb > $(COV_BUILD)/unit/$*/build.log 2>&1 \
 	  && $(COV_NICE) $(MAKE) -C $(COV_BUILD)/unit/$* -f Vtb_gdv_$*.mk OPT_FAST=-O0 OPT_SLOW=-O0 tb \
 	  >> $(COV_BUILD)/unit/$*/build.log 2>&1 \

@@ -61,6 +61,48 @@ module tb_gdv_flush;
     longint                 cycle;
   } record_t;
 
+  typedef enum int {
+    CMD_WRITE,
+    CMD_FLUSH,
+    CMD_SYNC,
+    CMD_STALE_FLUSH,
+    CMD_GRP_WRITE,
+    CMD_CLEAR,
+    CMD_PROGRAM,
+    CMD_RETIRE,
+    CMD_RETIRE_RANDOM,
+    CMD_LINK_DOWN,
+    CMD_LINK_UP,
+    CMD_READY,
+    CMD_WAIT,
+    CMD_DRAIN,
+    CMD_WRAP,
+    CMD_RANDOM,
+    CMD_MEASURE,
+    CMD_EXPECT_DONE,
+    CMD_EXPECT_RECORD,
+    CMD_EXPECT_COMPLETIONS,
+    CMD_EXPECT_RECORDS,
+    CMD_EXPECT_RESPONSES,
+    CMD_EXPECT_PENDING,
+    CMD_EXPECT_GRP_ERR,
+    CMD_EXPECT_RECORD_ADDR,
+    CMD_EXPECT_COALESCE,
+    CMD_EXPECT_SEQ_DONE,
+    CMD_EXPECT_LAST_RECORD,
+    CMD_EXPECT_RECORD_WITHIN,
+    CMD_EXPECT_RECORD_AFTER,
+    CMD_EXPECT_DONE_WITHIN,
+    CMD_EXPECT_DONE_LATER,
+    CMD_EXPECT_LATENCY
+  } command_e;
+
+  typedef struct {
+    command_e kind;
+    int       arg[6];
+    string    where;
+  } command_t;
+
   // dut ports
   logic                                                        clk;
   logic                                                        rst_n;
@@ -135,6 +177,21 @@ module tb_gdv_flush;
   int m_err_quiet[NUM_HOSTS][NUM_GROUPS];
   int head_wait[NUM_HOSTS][NUM_GROUPS];
   bit m_was_empty[NUM_HOSTS][NUM_GROUPS];
+
+  // script state
+  string case_dir;
+  int wait_left;
+  bit draining;
+  int drain_waited;
+  int spread_host;
+  int spread_left;
+  int spread_percent;
+  int spread_err;
+  int wrap_host;
+  int wrap_group;
+  int wrap_count;
+  int wrap_index;
+  bit wrap_active;
 
   // observed results for directed checks
   done_t log_done[NUM_HOSTS][NUM_GROUPS][$];
@@ -497,7 +554,7 @@ module tb_gdv_flush;
       return;
     end
     found = 1'b0;
-    foreach (m_unreported[h][g][i]) begin
+    for (int i = 0; i < m_unreported[h][g].size(); i++) begin
       if (m_unreported[h][g][i].seq == rec.seq) begin
         found = 1'b1;
       end
@@ -681,7 +738,7 @@ module tb_gdv_flush;
           end
         end
         if (!link_d1[h]) begin
-          foreach (m_ring[h][g][i]) begin
+          for (int i = 0; i < m_ring[h][g].size(); i++) begin
             m_ring[h][g][i].stale = 1'b1;
           end
           m_unreported[h][g].delete();
@@ -814,10 +871,6 @@ module tb_gdv_flush;
     link_d1     = host_link_up;
   endtask
 
-  task automatic cycles(input int n);
-    repeat (n) step();
-  endtask
-
   function automatic bit quiet();
     if ((stream_q.size() > 0) || (retire_q.size() > 0) || op_valid_d1 || op_valid_d2) begin
       return 1'b0;
@@ -835,34 +888,16 @@ module tb_gdv_flush;
     return 1'b1;
   endfunction
 
-  // retire every write and wait until every answer is out
-  task automatic drain();
-    int waited;
-    waited = 0;
-    while (!quiet()) begin
-      for (int h = 0; h < NUM_HOSTS; h++) begin
-        for (int g = 0; g < NUM_GROUPS; g++) begin
-          if ((trk_writes[h][g].size() > 0) && chance(30)) begin
-            retire(h, g, 1'b0);
-          end
-        end
-      end
-      step();
-      waited++;
-      if (waited > DRAIN_LIMIT) begin
-        fail("drain did not finish");
-        return;
-      end
-    end
-    cycles(4);
-  endtask
-
   task automatic reset_all();
     rst_n = 1'b0;
     stream_q.delete();
     retire_q.delete();
     random_traffic  = 1'b0;
     measure_latency = 1'b0;
+    wait_left       = 0;
+    draining        = 1'b0;
+    spread_left     = 0;
+    wrap_active     = 1'b0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
       link_ctrl[h]     = 1'b1;
       ready_percent[h] = 100;
@@ -910,24 +945,12 @@ module tb_gdv_flush;
     link_d1                   = '1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    step();
   endtask
 
   task automatic program_group(input int h, input int g, input logic [COALESCE_W-1:0] coalesce);
     push_grp_write(h, g, HREG_GRP_RECORD_LO, 32'h8000_0000 + 32'(h * 256 + g * 16));
     push_grp_write(h, g, HREG_GRP_RECORD_HI, 32'h0000_00a0 + 32'(h));
     push_grp_write(h, g, HREG_GRP_COALESCE, 32'(coalesce));
-  endtask
-
-  task automatic start_case(input string name);
-    case_name = name;
-    reset_all();
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        program_group(h, g, '0);
-      end
-    end
-    cycles(2 * NUM_HOSTS * NUM_GROUPS * 3 + 4);
   endtask
 
   // directed checks on the logs
@@ -973,488 +996,486 @@ module tb_gdv_flush;
     end
   endtask
 
-  // directed cases
-  task automatic case_empty_behind_busy();
-    start_case("empty flush behind an unfinished one");
-    push_write(0, 1);
-    push_flush(0, 1, 16'h2a);
-    push_flush(0, 1, 16'h2b);
-    cycles(30);
-    expect_count("completions before the write retires", log_done[0][1].size(), 0);
-    retire(0, 1, 1'b0);
-    drain();
-    expect_done(0, 1, 0, 1, 1'b0);
-    expect_done(0, 1, 1, 2, 1'b0);
-    expect_record(0, 1, 0, 1, 1'b0);
-    expect_record(0, 1, 1, 2, 1'b0);
-  endtask
-
-  task automatic case_full_ring();
-    start_case("full ring of four");
-    for (int i = 0; i < 5; i++) begin
-      push_write(2, 3);
-      push_flush(2, 3, 16'(i));
+  // case scripts
+  task automatic expect_time(input string what, input longint got, input longint limit,
+                             input bit at_most, input bit exact);
+    string relation;
+    if (exact) begin
+      relation = "exactly";
+    end else if (at_most) begin
+      relation = "at most";
+    end else begin
+      relation = "more than";
     end
-    cycles(30);
-    expect_count("flushes held by the full ring", trk_pending[2][3], NUM_EPOCHS);
-    expect_count("completions with every epoch busy", log_done[2][3].size(), 0);
-    drain();
-    expect_count("completions", log_done[2][3].size(), 5);
-    for (int i = 0; i < 5; i++) begin
-      expect_done(2, 3, i, i + 1, 1'b0);
+    if (exact ? (got != limit) : (at_most ? (got > limit) : (got <= limit))) begin
+      fail($sformatf("%s: %0d cycles, expected %s %0d", what, got, relation, limit));
     end
   endtask
 
-  task automatic case_error_after_next_drained();
-    start_case("error in epoch n after epoch n+1 drained");
-    push_write(1, 0);
-    push_flush(1, 0, 16'h10);
-    push_write(1, 0);
-    push_flush(1, 0, 16'h11);
-    cycles(10);
-    retire(1, 0, 1'b0, PICK_NEWEST);
-    cycles(10);
-    expect_count("completions before epoch n drains", log_done[1][0].size(), 0);
-    retire(1, 0, 1'b1);
-    drain();
-    expect_done(1, 0, 0, 1, 1'b1);
-    expect_done(1, 0, 1, 2, 1'b1);
-    expect_record(1, 0, 0, 1, 1'b1);
-    expect_record(1, 0, 1, 2, 1'b1);
-  endtask
+  function automatic string command_syntax(input command_e kind);
+    case (kind)
+      CMD_WRITE:                return "write h g";
+      CMD_FLUSH:                return "flush h g t";
+      CMD_SYNC:                 return "sync h g";
+      CMD_STALE_FLUSH:          return "stale_flush h g t";
+      CMD_GRP_WRITE:            return "grp_write h g r n";
+      CMD_CLEAR:                return "clear h g";
+      CMD_PROGRAM:              return "program h g n";
+      CMD_RETIRE:               return "retire h g s p";
+      CMD_RETIRE_RANDOM:        return "retire_random h n n n";
+      CMD_LINK_DOWN:            return "link_down h";
+      CMD_LINK_UP:              return "link_up h";
+      CMD_READY:                return "ready a n";
+      CMD_WAIT:                 return "wait n";
+      CMD_DRAIN:                return "drain";
+      CMD_WRAP:                 return "wrap h g n";
+      CMD_RANDOM:               return "random n";
+      CMD_MEASURE:              return "measure_latency";
+      CMD_EXPECT_DONE:          return "expect done h g n n s";
+      CMD_EXPECT_RECORD:        return "expect record h g n n s";
+      CMD_EXPECT_COMPLETIONS:   return "expect completions h g n";
+      CMD_EXPECT_RECORDS:       return "expect records h g n";
+      CMD_EXPECT_RESPONSES:     return "expect responses h g n";
+      CMD_EXPECT_PENDING:       return "expect pending h g n";
+      CMD_EXPECT_GRP_ERR:       return "expect grp_err h g n";
+      CMD_EXPECT_RECORD_ADDR:   return "expect record_addr h g n";
+      CMD_EXPECT_COALESCE:      return "expect coalesce h g n";
+      CMD_EXPECT_SEQ_DONE:      return "expect seq_done h g n";
+      CMD_EXPECT_LAST_RECORD:   return "expect last_record h g n";
+      CMD_EXPECT_RECORD_WITHIN: return "expect record_within h g n n n";
+      CMD_EXPECT_RECORD_AFTER:  return "expect record_after h g n n n";
+      CMD_EXPECT_DONE_WITHIN:   return "expect done_within h g n n n";
+      CMD_EXPECT_DONE_LATER:    return "expect done_later h g n n n";
+      default:                  return "expect latency n n";
+    endcase
+  endfunction
 
-  // grp_err set, flush 5 pending, clear recorded with 6, write x fails in epoch 6
-  task automatic case_deferred_clear();
-    start_case("deferred clear");
-    for (int i = 0; i < 4; i++) begin
-      push_flush(0, 2, 16'(i));
-    end
-    push_write(0, 2);
-    cycles(12);
-    retire(0, 2, 1'b1);
-    cycles(4);
-    push_write(0, 2);
-    push_flush(0, 2, 16'h5);
-    push_clear(0, 2);
-    push_write(0, 2);
-    push_flush(0, 2, 16'h6);
-    push_flush(0, 2, 16'h7);
-    cycles(10);
-    retire(0, 2, 1'b1, PICK_NEWEST);
-    cycles(4);
-    retire(0, 2, 1'b0);
-    drain();
-    expect_done(0, 2, 4, 5, 1'b1);
-    expect_done(0, 2, 5, 6, 1'b1);
-    expect_done(0, 2, 6, 7, 1'b1);
-    expect_count("grp_err after flush 7", int'(flush_regs_grp_state[0][2].err), 1);
-  endtask
-
-  task automatic case_clear_idle();
-    start_case("clear with nothing pending");
-    push_write(3, 1);
-    cycles(3);
-    retire(3, 1, 1'b1);
-    cycles(4);
-    push_flush(3, 1, 16'h1);
-    drain();
-    push_clear(3, 1);
-    cycles(6);
-    expect_count("grp_err after the clear", int'(flush_regs_grp_state[3][1].err), 0);
-    push_flush(3, 1, 16'h2);
-    drain();
-    expect_done(3, 1, 0, 1, 1'b1);
-    expect_done(3, 1, 1, 2, 1'b0);
-  endtask
-
-  task automatic case_set_and_clear_together();
-    start_case("error set and clear in one cycle");
-    push_write(1, 1);
-    push_clear(1, 1);
-    cycles(2);
-    retire(1, 1, 1'b1);
-    cycles(6);
-    push_flush(1, 1, 16'h1);
-    drain();
-    expect_done(1, 1, 0, 1, 1'b1);
-    expect_count("grp_err after set and clear", int'(flush_regs_grp_state[1][1].err), 1);
-  endtask
-
-  task automatic case_coalescing();
-    start_case("coalescing with a status change");
-    push_grp_write(0, 0, HREG_GRP_COALESCE, 32'd12);
-    cycles(4);
-    for (int i = 0; i < 3; i++) begin
-      push_write(0, 0);
-      push_flush(0, 0, 16'(i));
-    end
-    push_write(0, 0);
-    push_flush(0, 0, 16'h3);
-    cycles(12);
-    retire(0, 0, 1'b0);
-    cycles(3);
-    retire(0, 0, 1'b0);
-    cycles(3);
-    retire(0, 0, 1'b0);
-    cycles(3);
-    retire(0, 0, 1'b1);
-    drain();
-    expect_count("records", log_record[0][0].size(), 2);
-    expect_record(0, 0, 0, 3, 1'b0);
-    expect_record(0, 0, 1, 4, 1'b1);
-    if (log_record[0][0].size() == 2) begin
-      // the status change closes the first batch before its timer runs out
-      if (log_record[0][0][0].cycle > log_done[0][0][3].cycle + 3) begin
-        fail("status change did not close the batch");
+  // words of a line up to its comment
+  function automatic void split_words(input string text, ref string words[$]);
+    int first;
+    words.delete();
+    first = -1;
+    for (int i = 0; i <= text.len(); i++) begin
+      byte c;
+      bit  comment;
+      c       = (i < text.len()) ? text.getc(i) : 8'h0a;
+      comment = c == "#";
+      if (comment || (c == " ") || (c == "\t") || (c == "\n") || (c == "\r")) begin
+        if (first >= 0) begin
+          words.push_back(text.substr(first, i - 1));
+        end
+        first = -1;
+      end else if (first < 0) begin
+        first = i;
       end
-      if (log_record[0][0][1].cycle != log_done[0][0][3].cycle + 12 + 2) begin
-        fail($sformatf(
-             "second record at %0d, batch opened at %0d",
-             log_record[0][0][1].cycle,
-             log_done[0][0][3].cycle
-             ));
+      if (comment) begin
+        break;
       end
     end
-  endtask
+  endfunction
 
-  task automatic case_coalescing_window();
-    longint first;
-    start_case("coalescing window");
-    push_grp_write(1, 2, HREG_GRP_COALESCE, 32'd10);
-    for (int i = 0; i < 4; i++) begin
-      push_write(1, 2);
-      push_flush(1, 2, 16'(i));
+  function automatic bit parse_number(input string text, output int value);
+    bit hex;
+    int first;
+    value = 0;
+    hex   = (text.len() > 2) && (text.substr(0, 1) == "0x");
+    first = hex ? 2 : 0;
+    if ((text.len() == first) || (text.len() - first > (hex ? 8 : 9))) begin
+      return 1'b0;
     end
-    cycles(12);
-    retire(1, 2, 1'b0);
-    cycles(4);
-    retire(1, 2, 1'b0);
-    cycles(6);
-    retire(1, 2, 1'b0);
-    cycles(3);
-    retire(1, 2, 1'b0);
-    drain();
-    first = log_done[1][2][0].cycle;
-    expect_count("records", log_record[1][2].size(), 2);
-    expect_record(1, 2, 0, 3, 1'b0);
-    expect_record(1, 2, 1, 4, 1'b0);
-    if ((log_done[1][2][2].cycle > first + 10) || (log_done[1][2][3].cycle <= first + 10)) begin
-      fail("window case mistimed");
-    end
-  endtask
-
-  task automatic case_sync_interleaved();
-    start_case("flush_sync interleaved with flush_req");
-    push_write(2, 0);
-    push_flush(2, 0, 16'h1);
-    push_sync(2, 0);
-    push_write(2, 0);
-    push_sync(2, 0);
-    push_flush(2, 0, 16'h4);
-    push_sync(2, 1);
-    push_sync(2, 2);
-    push_sync(2, 3);
-    cycles(10);
-    retire(2, 0, 1'b0);
-    cycles(5);
-    retire(2, 0, 1'b1);
-    drain();
-    expect_count("records", log_record[2][0].size(), 2);
-    expect_count("responses", log_response[2][0].size(), 2);
-    expect_count("responses of other groups",
-                 log_response[2][1].size() + log_response[2][2].size() + log_response[2][3].size(),
-                 3);
-    expect_done(2, 0, 1, 2, 1'b0);
-    expect_done(2, 0, 2, 3, 1'b1);
-    expect_done(2, 0, 3, 4, 1'b1);
-  endtask
-
-  task automatic case_link_down();
-    start_case("link-down with pending flushes and syncs");
-    push_write(3, 0);
-    push_flush(3, 0, 16'h1);
-    push_sync(3, 0);
-    push_write(3, 2);
-    push_sync(3, 2);
-    push_flush(3, 2, 16'h2);
-    push_write(1, 0);
-    push_flush(1, 0, 16'h9);
-    push_grp_write(3, 3, HREG_GRP_COALESCE, 32'd50);
-    push_write(3, 3);
-    push_flush(3, 3, 16'h3);
-    cycles(12);
-    retire(3, 3, 1'b0);
-    cycles(6);
-    link_down(3);
-    push_op(3, 0, SEG_FLUSH, 16'h7, HREG_FLUSH_REQ, '0, 1'b1);
-    cycles(2);
-    retire(3, 0, 1'b1);
-    retire(3, 2, 1'b0);
-    cycles(5);
-    link_ctrl[3] = 1'b1;
-    cycles(2);
-    expect_count("record address after link-down", int'(flush_regs_grp_state[3][0].record_addr), 0);
-    expect_count("coalesce after link-down", int'(flush_regs_grp_state[3][3].coalesce), 0);
-    program_group(3, 0, '0);
-    push_flush(3, 0, 16'h8);
-    drain();
-    expect_count("records of host 3 group 0", log_record[3][0].size(), 1);
-    expect_count("records of host 3 group 2", log_record[3][2].size(), 0);
-    expect_count("records of host 3 group 3", log_record[3][3].size(), 0);
-    expect_count("responses of host 3", log_response[3][0].size() + log_response[3][2].size(), 0);
-    expect_count("records of host 1", log_record[1][0].size(), 1);
-    expect_record(3, 0, 0, 4, 1'b1);
-    expect_count("sequence after link-down", int'(flush_regs_grp_state[3][0].seq_done), 4);
-  endtask
-
-  task automatic case_backpressure();
-    start_case("outbound backpressure");
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      ready_percent[h] = 0;
-    end
-    for (int i = 0; i < 6; i++) begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        push_write(0, g);
-        push_flush(0, g, 16'(16 * g + i));
+    for (int i = first; i < text.len(); i++) begin
+      byte c;
+      c = text.getc(i);
+      if (!(((c >= "0") && (c <= "9")) || (hex && (c >= "a") && (c <= "f")))) begin
+        return 1'b0;
       end
     end
-    for (int i = 0; i < 60; i++) begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (chance(40)) begin
-          retire(0, g, chance(30));
+    value = hex ? int'(text.substr(2, text.len() - 1).atohex()) : text.atoi();
+    return value >= 0;
+  endfunction
+
+  function automatic bit parse_argument(input string form, input string text, output int value);
+    value = 0;
+    case (form)
+      "a": begin
+        if (text == "all") begin
+          value = -1;
+          return 1'b1;
+        end
+        return parse_number(text, value) && (value < NUM_HOSTS);
+      end
+      "h": return parse_number(text, value) && (value < NUM_HOSTS);
+      "g": return parse_number(text, value) && (value < NUM_GROUPS);
+      "t": return parse_number(text, value) && (value <= 16'hffff);
+      "n": return parse_number(text, value);
+      "s": begin
+        value = int'(text == "err");
+        return (text == "ok") || (text == "err");
+      end
+      "p": begin
+        value = (text == "newest") ? PICK_NEWEST : PICK_OLDEST;
+        return (text == "oldest") || (text == "newest");
+      end
+      "r": begin
+        case (text)
+          "record_lo": value = int'(HREG_GRP_RECORD_LO);
+          "record_hi": value = int'(HREG_GRP_RECORD_HI);
+          "coalesce":  value = int'(HREG_GRP_COALESCE);
+          "err":       value = int'(HREG_GRP_ERR);
+          default:     return 1'b0;
+        endcase
+        return 1'b1;
+      end
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // a retire without a pick takes the oldest write
+  function automatic bit parse_line(input string text, input string where, ref command_t script[$]);
+    string    words[$];
+    command_e kind;
+    split_words(text, words);
+    if (words.size() == 0) begin
+      return 1'b1;
+    end
+    kind = kind.first();
+    repeat (kind.num()) begin
+      string    form[$];
+      command_t command;
+      bit       match;
+      int       slot;
+      split_words(command_syntax(kind), form);
+      command.kind  = kind;
+      command.where = where;
+      command.arg   = '{default: 0};
+      match         = (words.size() <= form.size())
+          && ((words.size() == form.size()) || (form[form.size()-1] == "p"
+                                                 && words.size() == form.size() - 1));
+      slot = 0;
+      for (int i = 0; match && (i < words.size()); i++) begin
+        if (form[i].len() > 1) begin
+          match = words[i] == form[i];
+        end else begin
+          match = parse_argument(form[i], words[i], command.arg[slot]);
+          slot++;
         end
       end
-      step();
-    end
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      ready_percent[h] = 20;
-    end
-    drain();
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      expect_count($sformatf("completions of group %0d", g), log_done[0][g].size(), 6);
-    end
-  endtask
-
-  // flushes completing while earlier records wait must not share a record
-  task automatic case_no_coalescing_while_held();
-    start_case("no coalescing while a record waits");
-    ready_percent[0] = 0;
-    push_write(0, 0);
-    for (int i = 0; i < 6; i++) begin
-      push_flush(0, 0, 16'(i));
-    end
-    cycles(10);
-    retire(0, 0, 1'b0);
-    cycles(20);
-    ready_percent[0] = 100;
-    drain();
-    expect_count("records", log_record[0][0].size(), 6);
-    for (int i = 0; i < 6; i++) begin
-      expect_record(0, 0, i, i + 1, 1'b0);
-    end
-
-    // the same with the port ready now and then
-    ready_percent[1] = 30;
-    push_write(1, 1);
-    for (int i = 0; i < 6; i++) begin
-      push_flush(1, 1, 16'(i));
-    end
-    cycles(10);
-    retire(1, 1, 1'b0);
-    drain();
-    expect_count("records with a slow port", log_record[1][1].size(), 6);
-    for (int i = 0; i < 6; i++) begin
-      expect_record(1, 1, i, i + 1, 1'b0);
-    end
-
-    // a window that closes while the record waits takes no later flush
-    ready_percent[2] = 0;
-    push_grp_write(2, 2, HREG_GRP_COALESCE, 32'd2);
-    push_flush(2, 2, 16'h0);
-    cycles(8);
-    push_flush(2, 2, 16'h1);
-    push_flush(2, 2, 16'h2);
-    push_flush(2, 2, 16'h3);
-    cycles(6);
-    push_flush(2, 2, 16'h4);
-    cycles(5);
-    push_flush(2, 2, 16'h5);
-    cycles(20);
-    ready_percent[2] = 100;
-    drain();
-    expect_count("records after a held window", log_record[2][2].size(), 4);
-    expect_record(2, 2, 0, 1, 1'b0);
-    expect_record(2, 2, 1, 4, 1'b0);
-    expect_record(2, 2, 2, 5, 1'b0);
-    expect_record(2, 2, 3, 6, 1'b0);
-  endtask
-
-  // the record of flush 1 waits while flush 2 fails and a clear lets flush 3 succeed
-  task automatic case_status_change_while_held();
-    start_case("status change while the record is held");
-    ready_percent[0] = 0;
-    push_flush(0, 3, 16'h1);
-    push_write(0, 3);
-    push_write(0, 3);
-    push_flush(0, 3, 16'h2);
-    cycles(10);
-    retire(0, 3, 1'b1);
-    cycles(3);
-    push_clear(0, 3);
-    push_flush(0, 3, 16'h3);
-    push_write(0, 3);
-    push_flush(0, 3, 16'h4);
-    cycles(8);
-    retire(0, 3, 1'b0);
-    cycles(4);
-    retire(0, 3, 1'b1);
-    cycles(20);
-
-    // flush 1 waits at the port, flush 2 in the group, flush 3 in the batch
-    expect_count("completions while the records are held", log_done[0][3].size(), 3);
-    ready_percent[0] = 100;
-    drain();
-    expect_count("records", log_record[0][3].size(), 4);
-    expect_record(0, 3, 0, 1, 1'b0);
-    expect_record(0, 3, 1, 2, 1'b1);
-    expect_record(0, 3, 2, 3, 1'b0);
-    expect_record(0, 3, 3, 4, 1'b1);
-  endtask
-
-  // clear applied at a stale flush, write dropped after the clear, new driver flushes
-  task automatic case_drop_after_clear();
-    start_case("drop after a recorded clear");
-    push_write(2, 2);
-    push_flush(2, 2, 16'h1);
-    push_clear(2, 2);
-    push_write(2, 2);
-    cycles(10);
-    link_down(2);
-    push_op(2, 2, SEG_FLUSH, 16'h2, HREG_FLUSH_REQ, '0, 1'b1);
-    cycles(3);
-    retire(2, 2, 1'b0);
-    cycles(2);
-    retire(2, 2, 1'b1);
-    cycles(2);
-    link_ctrl[2] = 1'b1;
-    program_group(2, 2, '0);
-    push_flush(2, 2, 16'h3);
-    drain();
-    expect_done(2, 2, 2, 3, 1'b1);
-    expect_record(2, 2, 0, 3, 1'b1);
-  endtask
-
-  // drop at link-down, the new driver clears while the stale flush is pending
-  task automatic case_drop_then_clear();
-    start_case("drop then clear by the new driver");
-    push_write(1, 3);
-    push_flush(1, 3, 16'h1);
-    push_write(1, 3);
-    cycles(10);
-    link_down(1);
-    cycles(2);
-    retire(1, 3, 1'b1, PICK_NEWEST);
-    cycles(2);
-    link_ctrl[1] = 1'b1;
-    program_group(1, 3, '0);
-    push_clear(1, 3);
-    cycles(12);
-    retire(1, 3, 1'b0);
-    push_flush(1, 3, 16'h2);
-    drain();
-    expect_done(1, 3, 1, 2, 1'b1);
-    expect_record(1, 3, 0, 2, 1'b1);
-    expect_count("grp_err after the clear", int'(flush_regs_grp_state[1][3].err), 0);
-  endtask
-
-  // a second clear with a later sequence is ignored while the first is pending
-  task automatic case_second_clear();
-    start_case("second clear while one is pending");
-    push_write(0, 1);
-    push_flush(0, 1, 16'h1);
-    push_clear(0, 1);
-    push_write(0, 1);
-    push_flush(0, 1, 16'h2);
-    push_flush(0, 1, 16'h3);
-    cycles(12);
-    retire(0, 1, 1'b1, PICK_NEWEST);
-    cycles(2);
-    push_clear(0, 1);
-    cycles(4);
-    retire(0, 1, 1'b0);
-    drain();
-    expect_done(0, 1, 0, 1, 1'b1);
-    expect_done(0, 1, 1, 2, 1'b1);
-    expect_done(0, 1, 2, 3, 1'b1);
-  endtask
-
-  task automatic case_latency();
-    start_case("latency");
-    measure_latency      = 1'b1;
-    record_latency_max   = 0;
-    response_latency_max = 0;
-    for (int i = 0; i < 8; i++) begin
-      push_write(i % NUM_HOSTS, i % NUM_GROUPS);
-      push_flush(i % NUM_HOSTS, i % NUM_GROUPS, 16'(i));
-      push_write(i % NUM_HOSTS, (i + 1) % NUM_GROUPS);
-      push_sync(i % NUM_HOSTS, (i + 1) % NUM_GROUPS);
-      cycles(8);
-      retire(i % NUM_HOSTS, i % NUM_GROUPS, 1'b0);
-      cycles(8);
-      retire(i % NUM_HOSTS, (i + 1) % NUM_GROUPS, 1'b0);
-      cycles(8);
-    end
-    drain();
-    measure_latency = 1'b0;
-    $display("busy fall to record valid %0d cycles, to flush_sync data %0d cycles",
-             record_latency_max, response_latency_max);
-    if (record_latency_max > RECORD_LATENCY) begin
-      fail($sformatf("record latency %0d", record_latency_max));
-    end
-    if (response_latency_max > RESPONSE_LATENCY) begin
-      fail($sformatf("flush_sync latency %0d", response_latency_max));
-    end
-  endtask
-
-  task automatic case_wrap();
-    start_case("sequence wrap");
-    for (int i = 0; i < 65540; i++) begin
-      if (i % 5 == 0) begin
-        push_write(1, 1);
+      if (match) begin
+        script.push_back(command);
+        return 1'b1;
       end
-      push_flush(1, 1, 16'(i));
-      while (stream_q.size() > 8) begin
-        if ((trk_writes[1][1].size() > 0) && chance(50)) begin
-          retire(1, 1, 1'b0);
+      kind = kind.next();
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic add_line(ref command_t script[$], input string text);
+    if (!parse_line(text, {case_name, " setup"}, script)) begin
+      fail($sformatf("cannot parse the setup line '%s'", text));
+    end
+  endtask
+
+  // every group is programmed after reset, as a driver would
+  task automatic add_setup(ref command_t script[$]);
+    add_line(script, "wait 1");
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        add_line(script, $sformatf("program %0d %0d 0", h, g));
+      end
+    end
+    add_line(script, $sformatf("wait %0d", 2 * NUM_HOSTS * NUM_GROUPS * 3 + 4));
+  endtask
+
+  task automatic load_case(input string name, ref command_t script[$], output bit ok);
+    string path;
+    string text;
+    int    fd;
+    int    line;
+    bit    stated;
+    ok   = 1'b1;
+    path = {case_dir, "/", name, ".case"};
+    fd   = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("case file %s not found", path));
+      ok = 1'b0;
+      return;
+    end
+    line   = 0;
+    stated = 1'b0;
+    while ($fgets(text, fd) > 0) begin
+      int count;
+      line++;
+      if (text.getc(text.len() - 1) == "\n") begin
+        text = text.substr(0, text.len() - 2);
+      end
+      count = script.size();
+      if (!parse_line(text, $sformatf("%s:%0d", path, line), script)) begin
+        fail($sformatf("%s:%0d: cannot parse '%s'", path, line, text));
+        ok = 1'b0;
+      end else if ((script.size() > count) && (script[$].kind >= CMD_EXPECT_DONE)) begin
+        stated = 1'b1;
+      end
+    end
+    $fclose(fd);
+    if (!stated) begin
+      fail($sformatf("%s states no expected outcome", path));
+      ok = 1'b0;
+    end
+  endtask
+
+  task automatic build_case(input string name, ref command_t script[$], output bit ok);
+    script.delete();
+    ok = 1'b1;
+    add_setup(script);
+    case (name)
+      "backpressure": begin
+        add_line(script, "ready all 0");
+        for (int i = 0; i < 6; i++) begin
+          for (int g = 0; g < NUM_GROUPS; g++) begin
+            add_line(script, $sformatf("write 0 %0d", g));
+            add_line(script, $sformatf("flush 0 %0d %0d", g, 16 * g + i));
+          end
         end
-        step();
+        add_line(script, "retire_random 0 60 40 30");
+        add_line(script, "ready all 20");
+        add_line(script, "drain");
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          add_line(script, $sformatf("expect completions 0 %0d 6", g));
+        end
       end
-    end
-    drain();
-    expect_count("last sequence", int'(flush_regs_grp_state[1][1].seq_done), 65540 % 65536);
-    expect_count("last record", int'(log_record[1][1][log_record[1][1].size()-1].seq),
-                 65540 % 65536);
+      "latency": begin
+        add_line(script, "measure_latency");
+        for (int i = 0; i < 8; i++) begin
+          add_line(script, $sformatf("write %0d %0d", i % NUM_HOSTS, i % NUM_GROUPS));
+          add_line(script, $sformatf("flush %0d %0d %0d", i % NUM_HOSTS, i % NUM_GROUPS, i));
+          add_line(script, $sformatf("write %0d %0d", i % NUM_HOSTS, (i + 1) % NUM_GROUPS));
+          add_line(script, $sformatf("sync %0d %0d", i % NUM_HOSTS, (i + 1) % NUM_GROUPS));
+          add_line(script, "wait 8");
+          add_line(script, $sformatf("retire %0d %0d ok", i % NUM_HOSTS, i % NUM_GROUPS));
+          add_line(script, "wait 8");
+          add_line(script, $sformatf("retire %0d %0d ok", i % NUM_HOSTS, (i + 1) % NUM_GROUPS));
+          add_line(script, "wait 8");
+        end
+        add_line(script, "drain");
+        add_line(script, $sformatf("expect latency %0d %0d", RECORD_LATENCY, RESPONSE_LATENCY));
+      end
+      "sequence_wrap": begin
+        add_line(script, "wrap 1 1 65540");
+        add_line(script, "drain");
+        add_line(script, $sformatf("expect seq_done 1 1 %0d", 65540 % 65536));
+        add_line(script, $sformatf("expect last_record 1 1 %0d", 65540 % 65536));
+      end
+      "random_traffic": begin
+        add_line(script, "random 60000");
+        add_line(script, "drain");
+      end
+      default: begin
+        load_case(name, script, ok);
+      end
+    endcase
   endtask
 
-  task automatic case_random(input int items);
-    start_case("random traffic");
-    random_traffic = 1'b1;
-    random_items   = items;
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      ready_percent[h] = 30 + $urandom_range(70);
+  // one record of a script, at the current cycle
+  task automatic execute(input command_t command);
+    int h;
+    int g;
+    int arg[6];
+    arg = command.arg;
+    h   = arg[0];
+    g   = arg[1];
+    case (command.kind)
+      CMD_WRITE:       push_write(h, g);
+      CMD_FLUSH:       push_flush(h, g, 16'(arg[2]));
+      CMD_SYNC:        push_sync(h, g);
+      CMD_STALE_FLUSH: push_op(h, g, SEG_FLUSH, 16'(arg[2]), HREG_FLUSH_REQ, '0, 1'b1);
+      CMD_GRP_WRITE:   push_grp_write(h, g, REG_OFFSET_W'(arg[2]), 32'(arg[3]));
+      CMD_CLEAR:       push_clear(h, g);
+      CMD_PROGRAM:     program_group(h, g, COALESCE_W'(arg[2]));
+      CMD_RETIRE:      retire(h, g, arg[2] != 0, pick_e'(arg[3]));
+      CMD_LINK_DOWN:   link_down(h);
+      CMD_LINK_UP:     link_ctrl[h] = 1'b1;
+      CMD_READY: begin
+        for (int i = 0; i < NUM_HOSTS; i++) begin
+          if ((h < 0) || (h == i)) begin
+            ready_percent[i] = arg[1];
+          end
+        end
+      end
+      CMD_WAIT: wait_left = arg[0];
+      CMD_DRAIN: begin
+        draining     = 1'b1;
+        drain_waited = 0;
+      end
+      CMD_RETIRE_RANDOM: begin
+        spread_host    = h;
+        spread_left    = arg[1];
+        spread_percent = arg[2];
+        spread_err     = arg[3];
+      end
+      CMD_WRAP: begin
+        wrap_host   = h;
+        wrap_group  = g;
+        wrap_count  = arg[2];
+        wrap_index  = 0;
+        wrap_active = 1'b1;
+      end
+      CMD_RANDOM: begin
+        random_traffic = 1'b1;
+        random_items   = arg[0];
+        for (int i = 0; i < NUM_HOSTS; i++) begin
+          ready_percent[i] = 30 + $urandom_range(70);
+        end
+      end
+      CMD_MEASURE: begin
+        measure_latency      = 1'b1;
+        record_latency_max   = 0;
+        response_latency_max = 0;
+      end
+      CMD_EXPECT_DONE:        expect_done(h, g, arg[2], arg[3], arg[4] != 0);
+      CMD_EXPECT_RECORD:      expect_record(h, g, arg[2], arg[3], arg[4] != 0);
+      CMD_EXPECT_COMPLETIONS: expect_count(command.where, log_done[h][g].size(), arg[2]);
+      CMD_EXPECT_RECORDS:     expect_count(command.where, log_record[h][g].size(), arg[2]);
+      CMD_EXPECT_RESPONSES:   expect_count(command.where, log_response[h][g].size(), arg[2]);
+      CMD_EXPECT_PENDING:     expect_count(command.where, trk_pending[h][g], arg[2]);
+      CMD_EXPECT_GRP_ERR:
+      expect_count(command.where, int'(flush_regs_grp_state[h][g].err), arg[2]);
+      CMD_EXPECT_RECORD_ADDR: begin
+        if (flush_regs_grp_state[h][g].record_addr != HOST_ADDR_W'(arg[2])) begin
+          fail($sformatf("%s: record address %h, expected %h", command.where,
+                         flush_regs_grp_state[h][g].record_addr, arg[2]));
+        end
+      end
+      CMD_EXPECT_COALESCE:
+      expect_count(command.where, int'(flush_regs_grp_state[h][g].coalesce), arg[2]);
+      CMD_EXPECT_SEQ_DONE:
+      expect_count(command.where, int'(flush_regs_grp_state[h][g].seq_done), arg[2]);
+      CMD_EXPECT_LAST_RECORD: begin
+        if (log_record[h][g].size() == 0) begin
+          fail($sformatf("%s: no record", command.where));
+        end else begin
+          expect_count(command.where, int'(log_record[h][g][$].seq), arg[2]);
+        end
+      end
+      CMD_EXPECT_RECORD_WITHIN, CMD_EXPECT_RECORD_AFTER: begin
+        if ((arg[2] >= log_record[h][g].size()) || (arg[3] >= log_done[h][g].size())) begin
+          fail($sformatf("%s: no record %0d or completion %0d", command.where, arg[2], arg[3]));
+        end else begin
+          expect_time(command.where, log_record[h][g][arg[2]].cycle - log_done[h][g][arg[3]].cycle,
+                      longint'(arg[4]), 1'b1, command.kind == CMD_EXPECT_RECORD_AFTER);
+        end
+      end
+      CMD_EXPECT_DONE_WITHIN, CMD_EXPECT_DONE_LATER: begin
+        if ((arg[2] >= log_done[h][g].size()) || (arg[3] >= log_done[h][g].size())) begin
+          fail($sformatf("%s: no completion %0d or %0d", command.where, arg[2], arg[3]));
+        end else begin
+          expect_time(command.where, log_done[h][g][arg[2]].cycle - log_done[h][g][arg[3]].cycle,
+                      longint'(arg[4]), command.kind == CMD_EXPECT_DONE_WITHIN, 1'b0);
+        end
+      end
+      default: begin
+        measure_latency = 1'b0;
+        $display("busy fall to record valid %0d cycles, to flush_sync data %0d cycles",
+                 record_latency_max, response_latency_max);
+        if (record_latency_max > arg[0]) begin
+          fail($sformatf("record latency %0d", record_latency_max));
+        end
+        if (response_latency_max > arg[1]) begin
+          fail($sformatf("flush_sync latency %0d", response_latency_max));
+        end
+      end
+    endcase
+  endtask
+
+  function automatic bit script_busy();
+    return (wait_left > 0) || draining || wrap_active || (spread_left > 0)
+        || (random_traffic && (random_items > 0));
+  endfunction
+
+  // stimulus of the running generators for the next cycle
+  task automatic prepare();
+    if (wrap_active) begin
+      while ((wrap_index < wrap_count) && (stream_q.size() <= 8)) begin
+        if (wrap_index % 5 == 0) begin
+          push_write(wrap_host, wrap_group);
+        end
+        push_flush(wrap_host, wrap_group, 16'(wrap_index));
+        wrap_index++;
+      end
+      if (stream_q.size() <= 8) begin
+        wrap_active = 1'b0;
+      end else if ((trk_writes[wrap_host][wrap_group].size() > 0) && chance(50)) begin
+        retire(wrap_host, wrap_group, 1'b0);
+      end
     end
-    while (random_items > 0) begin
+
+    if (spread_left > 0) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (chance(spread_percent)) begin
+          retire(spread_host, g, chance(spread_err));
+        end
+      end
+    end
+
+    if (random_traffic && (random_items == 0)) begin
+      random_traffic = 1'b0;
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        link_ctrl[h] = 1'b1;
+      end
+    end
+  endtask
+
+  // a drain retires writes at random until every answer is out, then waits four cycles
+  task automatic run_case(input string name, input command_t script[$]);
+    int pc;
+    case_name = name;
+    reset_all();
+    pc = 0;
+    forever begin
+      while (!script_busy() && (pc < script.size())) begin
+        execute(script[pc]);
+        prepare();
+        pc++;
+      end
+      if (!script_busy()) begin
+        break;
+      end
+
+      if (draining && quiet()) begin
+        draining  = 1'b0;
+        wait_left = 4;
+      end else if (draining) begin
+        for (int h = 0; h < NUM_HOSTS; h++) begin
+          for (int g = 0; g < NUM_GROUPS; g++) begin
+            if ((trk_writes[h][g].size() > 0) && chance(30)) begin
+              retire(h, g, 1'b0);
+            end
+          end
+        end
+      end
+
       step();
+
+      if (wait_left > 0) begin
+        wait_left--;
+      end
+      if (spread_left > 0) begin
+        spread_left--;
+      end
+      if (draining) begin
+        drain_waited++;
+        if (drain_waited > DRAIN_LIMIT) begin
+          fail("drain did not finish");
+          draining = 1'b0;
+        end
+      end
+      prepare();
     end
-    random_traffic = 1'b0;
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      link_ctrl[h] = 1'b1;
-    end
-    drain();
+    $display("%s done at cycle %0d", name, cycle);
   endtask
 
   initial begin
     int unsigned seed;
+    string       cases[$];
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -1466,28 +1487,43 @@ module tb_gdv_flush;
     if (!$value$plusargs("trace_group=%d", trace_group)) begin
       trace_group = 0;
     end
+    if (!$value$plusargs("cases=%s", case_dir)) begin
+      case_dir = "dv/tests/cases";
+    end
     cycle  = 0;
     errors = 0;
 
-    case_empty_behind_busy();
-    case_full_ring();
-    case_error_after_next_drained();
-    case_deferred_clear();
-    case_clear_idle();
-    case_set_and_clear_together();
-    case_coalescing();
-    case_coalescing_window();
-    case_sync_interleaved();
-    case_link_down();
-    case_backpressure();
-    case_status_change_while_held();
-    case_no_coalescing_while_held();
-    case_drop_after_clear();
-    case_drop_then_clear();
-    case_second_clear();
-    case_latency();
-    case_wrap();
-    case_random(60_000);
+    // files in the case folder, then cases built here
+    cases = '{
+        "flush_empty_behind_busy",
+        "flush_full_ring",
+        "flush_error_after_next_drained",
+        "flush_deferred_clear",
+        "flush_clear_idle",
+        "flush_error_set_with_clear",
+        "flush_status_change_closes_batch",
+        "flush_coalescing_window",
+        "flush_sync_interleaved",
+        "flush_link_down",
+        "flush_status_change_while_record_held",
+        "flush_no_coalescing_while_held",
+        "flush_drop_after_recorded_clear",
+        "flush_drop_then_clear",
+        "flush_second_clear_ignored",
+        "backpressure",
+        "latency",
+        "sequence_wrap",
+        "random_traffic"
+    };
+    foreach (cases[i]) begin
+      command_t script[$];
+      bit       ok;
+      case_name = cases[i];
+      build_case(cases[i], script, ok);
+      if (ok) begin
+        run_case(cases[i], script);
+      end
+    end
 
     if (errors == 0) begin
       $display("TEST PASSED");
