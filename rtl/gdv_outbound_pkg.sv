@@ -8,10 +8,22 @@ package gdv_outbound_pkg;
   localparam int unsigned OUT_KEY_W = 1 + HOST_W;
   localparam int unsigned OUT_RING_W = $clog2(OUT_INFLIGHT);
   localparam int unsigned RECORD_W = 128;
+  localparam int unsigned RECORD_GROUP_W = 8;
 
-  // host master ids of the bridge's own writes
-  localparam logic [HOST_M_ID_W-1:0] RECORD_ID = 9'h100;
-  localparam logic [HOST_M_ID_W-1:0] MESSAGE_ID = 9'h101;
+  // host master ids of the bridge's own writes, firmware ids have the top bit clear
+  localparam logic [HOST_M_ID_W-1:0] RECORD_ID = {1'b1, FW_ID_W'(0)};
+  localparam logic [HOST_M_ID_W-1:0] MESSAGE_ID = {1'b1, FW_ID_W'(1)};
+
+  // flush record, word 0 in the low bits
+  typedef struct packed {
+    logic [REG_DATA_W-1:0]             reserved;
+    logic [REG_DATA_W-1:0]             host;
+    logic [REG_DATA_W-FLUSH_SEQ_W-1:0] reserved_seq;
+    logic [FLUSH_SEQ_W-1:0]            seq;
+    flush_status_e                     status;
+    logic [RECORD_GROUP_W-1:0]         group;
+    logic [FLUSH_TAG_W-1:0]            tag;
+  } record_t;
 
   // firmware request as accepted
   typedef struct packed {

@@ -64,7 +64,12 @@ module gdv_outbound_port
 );
 
   localparam int unsigned JOB_DEPTH = 4;
+  localparam int unsigned FW_QUEUE_DEPTH = 2;
+  localparam int unsigned RESP_QUEUE_DEPTH = 2;
   localparam int unsigned LANE_W = BLOCK_LSB - BEAT_LSB;
+  localparam int unsigned RECORD_WORD_W = RECORD_ADDR_LSB - REG_WORD_LSB;
+  localparam logic [HOST_STRB_W-1:0] RECORD_STRB = HOST_STRB_W'({(RECORD_W / 8) {1'b1}});
+  localparam logic [HOST_STRB_W-1:0] MESSAGE_STRB = HOST_STRB_W'({REG_STRB_W{1'b1}});
 
   typedef enum logic [1:0] {
     JOB_FW,
@@ -119,21 +124,21 @@ module gdv_outbound_port
   assign host_up = host_link_up && link_up_q;
 
   // firmware request queues
-  logic                          fw_aw_empty;
-  logic                          fw_aw_full;
-  logic                          fw_aw_pop;
-  fw_issue_t                     fw_aw;
-  logic                          fw_ar_empty;
-  logic                          fw_ar_full;
-  logic                          fw_ar_pop;
-  fw_issue_t                     fw_ar;
+  logic                                       fw_aw_empty;
+  logic                                       fw_aw_full;
+  logic                                       fw_aw_pop;
+  fw_issue_t                                  fw_aw;
+  logic                                       fw_ar_empty;
+  logic                                       fw_ar_full;
+  logic                                       fw_ar_pop;
+  fw_issue_t                                  fw_ar;
 
-  logic                          unused_fw_aw_afull;
-  logic      [$clog2(2 + 1)-1:0] unused_fw_aw_count;
+  logic                                       unused_fw_aw_afull;
+  logic      [$clog2(FW_QUEUE_DEPTH + 1)-1:0] unused_fw_aw_count;
 
   gdv_fifo #(
       .WIDTH     ($bits(fw_issue_t)),
-      .DEPTH     (2),
+      .DEPTH     (FW_QUEUE_DEPTH),
       .AFULL_FREE(1)
   ) u_fw_aw (
       .clk      (clk),
@@ -150,11 +155,11 @@ module gdv_outbound_port
   );
 
   logic unused_fw_ar_afull;
-  logic [$clog2(2 + 1)-1:0] unused_fw_ar_count;
+  logic [$clog2(FW_QUEUE_DEPTH + 1)-1:0] unused_fw_ar_count;
 
   gdv_fifo #(
       .WIDTH     ($bits(fw_issue_t)),
-      .DEPTH     (2),
+      .DEPTH     (FW_QUEUE_DEPTH),
       .AFULL_FREE(1)
   ) u_fw_ar (
       .clk      (clk),
@@ -195,7 +200,7 @@ module gdv_outbound_port
   logic                            fw_aw_fake;
   logic       [OUT_INFLIGHT_W-1:0] wr_outstanding_q;
   logic                            wr_done;
-  logic       [      RECORD_W-1:0] record_data;
+  record_t                         record_data;
 
   assign can_issue = (!aw_valid_q || hout_awready) && !job_full;
   assign rec_valid = flush_outbound_rec_valid && active_q;
@@ -203,11 +208,11 @@ module gdv_outbound_port
 
   always_comb begin
     record_data = '0;
-    record_data[FLUSH_TAG_W-1:0] = flush_outbound_rec.tag;
-    record_data[23:16] = 8'(flush_outbound_rec.group);
-    record_data[31:24] = flush_outbound_rec.status;
-    record_data[32+:FLUSH_SEQ_W] = flush_outbound_rec.seq;
-    record_data[64+:32] = 32'(HOST);
+    record_data.tag = flush_outbound_rec.tag;
+    record_data.group = RECORD_GROUP_W'(flush_outbound_rec.group);
+    record_data.status = flush_outbound_rec.status;
+    record_data.seq = flush_outbound_rec.seq;
+    record_data.host = REG_DATA_W'(HOST);
   end
 
   always_comb begin
@@ -241,7 +246,7 @@ module gdv_outbound_port
           job_next = '{
               kind: JOB_MESSAGE,
               data: RECORD_W'(regs_outbound_msix.data),
-              lane: regs_outbound_msix.addr[BEAT_LSB-1:2],
+              lane: regs_outbound_msix.addr[BEAT_LSB-1:REG_WORD_LSB],
               id: '0
           };
         end
@@ -258,7 +263,7 @@ module gdv_outbound_port
         job_next = '{
             kind: JOB_RECORD,
             data: record_data,
-            lane: {flush_outbound_rec.addr[BEAT_LSB-1], 2'b00},
+            lane: {flush_outbound_rec.addr[BEAT_LSB-1:RECORD_ADDR_LSB], RECORD_WORD_W'(0)},
             id: '0
         };
       end
@@ -277,7 +282,7 @@ module gdv_outbound_port
           job_next = '{
               kind: JOB_MESSAGE,
               data: RECORD_W'(regs_outbound_msix.data),
-              lane: regs_outbound_msix.addr[BEAT_LSB-1:2],
+              lane: regs_outbound_msix.addr[BEAT_LSB-1:REG_WORD_LSB],
               id: '0
           };
         end
@@ -385,15 +390,15 @@ module gdv_outbound_port
         JOB_RECORD: begin
           w_load = w_free;
           job_pop = w_free;
-          w_next.data = HOST_DATA_W'(job.data) << (32 * job.lane);
-          w_next.strb = HOST_STRB_W'(16'hFFFF) << (4 * job.lane);
+          w_next.data = HOST_DATA_W'(job.data) << (REG_DATA_W * job.lane);
+          w_next.strb = RECORD_STRB << (REG_STRB_W * job.lane);
           w_next.last = 1'b1;
         end
         JOB_MESSAGE: begin
           w_load = w_free;
           job_pop = w_free;
-          w_next.data = HOST_DATA_W'(job.data[REG_DATA_W-1:0]) << (32 * job.lane);
-          w_next.strb = HOST_STRB_W'(4'hF) << (4 * job.lane);
+          w_next.data = HOST_DATA_W'(job.data[REG_DATA_W-1:0]) << (REG_DATA_W * job.lane);
+          w_next.strb = MESSAGE_STRB << (REG_STRB_W * job.lane);
           w_next.last = 1'b1;
         end
         JOB_FW: begin
@@ -446,11 +451,11 @@ module gdv_outbound_port
   assign b_in.host_err = hout_bresp[1];
 
   logic unused_b_afull;
-  logic [$clog2(2 + 1)-1:0] unused_b_count;
+  logic [$clog2(RESP_QUEUE_DEPTH + 1)-1:0] unused_b_count;
 
   gdv_fifo #(
       .WIDTH     ($bits(host_b_t)),
-      .DEPTH     (2),
+      .DEPTH     (RESP_QUEUE_DEPTH),
       .AFULL_FREE(1)
   ) u_b (
       .clk      (clk),
@@ -561,11 +566,11 @@ module gdv_outbound_port
   assign r_in.host_err = hout_rresp[1];
 
   logic unused_r_afull;
-  logic [$clog2(2 + 1)-1:0] unused_r_count;
+  logic [$clog2(RESP_QUEUE_DEPTH + 1)-1:0] unused_r_count;
 
   gdv_fifo #(
       .WIDTH     ($bits(fw_r_t)),
-      .DEPTH     (2),
+      .DEPTH     (RESP_QUEUE_DEPTH),
       .AFULL_FREE(1)
   ) u_r (
       .clk      (clk),

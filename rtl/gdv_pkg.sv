@@ -79,6 +79,7 @@ package gdv_pkg;
   localparam int unsigned FW_ID_W = 8;
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_PROT_W = 3;
 
   localparam int unsigned AXI_LEN_W = 8;
   localparam int unsigned AXI_SIZE_W = 3;
@@ -143,6 +144,26 @@ package gdv_pkg;
   localparam logic [REG_OFFSET_W-1:0] HREG_MSIX_CTRL = 12'h00C;
   localparam logic [REG_OFFSET_W-1:0] HREG_MSIX_PBA = 12'h900;
 
+  // host register fields
+  localparam int unsigned REG_STRB_W = REG_DATA_W / 8;
+  localparam int unsigned REG_WORD_LSB = $clog2(REG_STRB_W);
+  localparam int unsigned HREG_PEER_SLOT_W = 2;
+  localparam int unsigned HREG_GRP_SLOT_W = 3;
+  localparam int unsigned HREG_GRP_REG_W = $clog2(HREG_GRP_STRIDE);
+  localparam int unsigned HREG_MSIX_REG_W = $clog2(HREG_MSIX_STRIDE);
+  localparam int unsigned HREG_FAULT_WORD_W = 2;
+  localparam int unsigned DB_HOST_W = 8;
+  localparam int unsigned RECORD_ADDR_LSB = 4;
+  localparam int unsigned MSIX_ADDR_LSB = 2;
+
+  // words of a fault record
+  typedef enum logic [HREG_FAULT_WORD_W-1:0] {
+    FAULT_WORD_ADDR_LO,
+    FAULT_WORD_ADDR_HI,
+    FAULT_WORD_INFO,
+    FAULT_WORD_RESERVED
+  } fault_word_e;
+
   // apb management file offsets
   localparam logic [APB_ADDR_W-1:0] AREG_ID = 16'h0000;
   localparam logic [APB_ADDR_W-1:0] AREG_LINK_STATUS = 16'h0004;
@@ -180,6 +201,23 @@ package gdv_pkg;
   localparam logic [APB_ADDR_W-1:0] AREG_OUT_SET_EN = 16'h0004;
   localparam logic [APB_ADDR_W-1:0] AREG_OUT_CLR_EN = 16'h0008;
   localparam logic [APB_ADDR_W-1:0] AREG_OUT_FAULT = 16'h000C;
+
+  // apb register fields
+  localparam int unsigned AREG_HOST_SLOT_W = 2;
+  localparam int unsigned AREG_SIZE_W = 6;
+  localparam int unsigned AREG_COUNT_W = APB_DATA_W;
+  localparam int unsigned WIN_ATTR_GROUP_W = 2;
+
+  typedef struct packed {
+    logic [20:0]                 reserved_31_11;
+    logic [HOST_USER_W-1:0]      bar;
+    logic [1:0]                  reserved_7_6;
+    logic [WIN_ATTR_GROUP_W-1:0] group;
+    logic                        reserved_3;
+    logic                        persistent;
+    logic                        write;
+    logic                        read;
+  } win_attr_t;
 
   localparam logic [REG_DATA_W-1:0] BLOCK_ID = 32'h4744_0100;
 
@@ -363,6 +401,19 @@ package gdv_pkg;
     logic [AXI_SIZE_W-1:0] size;
     logic [AXI_BURST_W-1:0] burst;
   } fault_rec_t;
+
+  // fault record word as read through FAULT_HEAD
+  typedef struct packed {
+    logic [1:0]             reserved_31_30;
+    logic [AXI_BURST_W-1:0] burst;
+    logic                   reserved_27;
+    logic [AXI_SIZE_W-1:0]  size;
+    fault_cause_e           cause;
+    logic                   write;
+    logic [HOST_USER_W-1:0] bar;
+    logic [AXI_LEN_W-1:0]   len;
+    logic [HOST_ID_W-1:0]   id;
+  } fault_info_t;
 
   // msi-x message as read at grant
   typedef struct packed {

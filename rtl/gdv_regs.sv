@@ -10,7 +10,7 @@ module gdv_regs
     input  logic         [  APB_ADDR_W-1:0]                      apb_paddr,
     input  logic         [  APB_DATA_W-1:0]                      apb_pwdata,
     input  logic         [APB_DATA_W/8-1:0]                      apb_pstrb,
-    input  logic         [             2:0]                      apb_pprot,
+    input  logic         [  APB_PROT_W-1:0]                      apb_pprot,
     output logic                                                 apb_pready,
     output logic         [  APB_DATA_W-1:0]                      apb_prdata,
     output logic                                                 apb_pslverr,
@@ -49,7 +49,7 @@ module gdv_regs
   // per-host register files
   logic [      NUM_HOSTS-1:0]                 host_peer_db_set_valid;
   logic [      NUM_HOSTS-1:0][    HOST_W-1:0] host_peer_db_set_peer;
-  logic [      NUM_HOSTS-1:0][           7:0] host_peer_db_set_bits;
+  logic [      NUM_HOSTS-1:0][ DB_HOST_W-1:0] host_peer_db_set_bits;
   logic [      NUM_HOSTS-1:0][REG_DATA_W-1:0] peer_host_db_set;
   logic [      NUM_HOSTS-1:0]                 host_spad_wr_valid;
   logic [      NUM_HOSTS-1:0][SPAD_IDX_W-1:0] host_spad_wr_index;
@@ -102,7 +102,7 @@ module gdv_regs
     for (int p = 0; p < NUM_HOSTS; p++) begin
       for (int s = 0; s < NUM_HOSTS; s++) begin
         if (host_peer_db_set_valid[s] && (host_peer_db_set_peer[s] == HOST_W'(p))) begin
-          peer_host_db_set[p][8*s+:8] = host_peer_db_set_bits[s];
+          peer_host_db_set[p][DB_HOST_W*s+:DB_HOST_W] = host_peer_db_set_bits[s];
         end
       end
     end

@@ -30,22 +30,25 @@ module gdv_regs_apb
 );
 
   localparam int unsigned SPAD_IDX_W = $clog2(NUM_SCRATCHPADS);
-  localparam int unsigned SIZE_W = 6;
-  localparam int unsigned CNT_W = 32;
-  localparam logic [SIZE_W-1:0] WIN_SIZE_MIN = SIZE_W'(WIN_PAGE_LSB);
-  localparam logic [SIZE_W-1:0] WIN_SIZE_MAX = SIZE_W'(MEM_ADDR_W);
-  localparam logic [SIZE_W-1:0] OUT_SIZE_MAX = SIZE_W'(FW_ADDR_W);
+  localparam logic [AREG_SIZE_W-1:0] WIN_SIZE_MIN = AREG_SIZE_W'(WIN_PAGE_LSB);
+  localparam logic [AREG_SIZE_W-1:0] WIN_SIZE_MAX = AREG_SIZE_W'(MEM_ADDR_W);
+  localparam logic [AREG_SIZE_W-1:0] OUT_SIZE_MAX = AREG_SIZE_W'(FW_ADDR_W);
   localparam int unsigned IN_PAGE_W = HOST_ADDR_W - WIN_PAGE_LSB;
   localparam int unsigned XLAT_PAGE_W = MEM_ADDR_W - WIN_PAGE_LSB;
   localparam int unsigned OUT_PAGE_W = FW_ADDR_W - WIN_PAGE_LSB;
+  localparam int unsigned LO_PAGE_W = APB_DATA_W - WIN_PAGE_LSB;
+  localparam int unsigned XLAT_HI_W = XLAT_PAGE_W - LO_PAGE_W;
+  localparam int unsigned OUT_HI_W = OUT_PAGE_W - LO_PAGE_W;
 
   localparam int unsigned WIN_OFF_W = $clog2(AREG_WIN_STRIDE);
   localparam int unsigned HOST_OFF_W = $clog2(AREG_HOST_STRIDE);
   localparam int unsigned OUT_OFF_W = $clog2(AREG_OUT_WIN_STRIDE);
   localparam int unsigned CTRL_OFF_W = $clog2(AREG_OUT_CTRL_STRIDE);
-  localparam int unsigned HOST_SPAN_W = HOST_OFF_W + 2;
+  localparam int unsigned DRR_SPAN_W = REG_WORD_LSB + AREG_HOST_SLOT_W;
+  localparam int unsigned SPAD_SPAN_W = REG_WORD_LSB + SPAD_IDX_W;
+  localparam int unsigned HOST_SPAN_W = HOST_OFF_W + AREG_HOST_SLOT_W;
   localparam int unsigned OUT_SPAN_W = OUT_OFF_W + OUT_WIN_ALL_W;
-  localparam int unsigned CTRL_SPAN_W = CTRL_OFF_W + 2;
+  localparam int unsigned CTRL_SPAN_W = CTRL_OFF_W + AREG_HOST_SLOT_W;
 
   typedef enum logic [3:0] {
     AREA_NONE,
@@ -81,14 +84,14 @@ module gdv_regs_apb
   } field_e;
 
   typedef struct packed {
-    logic [IN_PAGE_W-1:0]   base;
-    logic [SIZE_W-1:0]      size;
-    logic [XLAT_PAGE_W-1:0] xlat;
-    logic                   rd;
-    logic                   wr;
-    logic                   persistent;
-    logic [1:0]             group;
-    logic [HOST_USER_W-1:0] bar;
+    logic [IN_PAGE_W-1:0]        base;
+    logic [AREG_SIZE_W-1:0]      size;
+    logic [XLAT_PAGE_W-1:0]      xlat;
+    logic                        rd;
+    logic                        wr;
+    logic                        persistent;
+    logic [WIN_ATTR_GROUP_W-1:0] group;
+    logic [HOST_USER_W-1:0]      bar;
   } win_reg_t;
 
   // the size is kept as its page mask to keep the decode out of the outbound lookup
@@ -103,17 +106,17 @@ module gdv_regs_apb
 
 
   // address decode
-  area_e                   area;
-  field_e                  field;
-  logic   [    HOST_W-1:0] area_host;
-  logic   [     WIN_W-1:0] area_window;
-  logic   [ OUT_WIN_W-1:0] area_out_window;
-  logic   [SPAD_IDX_W-1:0] area_spad;
-  logic   [           1:0] addr_host;
-  logic   [ WIN_OFF_W-1:0] win_offset;
-  logic   [HOST_OFF_W-1:0] host_offset;
-  logic   [ OUT_OFF_W-1:0] out_offset;
-  logic   [CTRL_OFF_W-1:0] ctrl_offset;
+  area_e                         area;
+  field_e                        field;
+  logic   [          HOST_W-1:0] area_host;
+  logic   [           WIN_W-1:0] area_window;
+  logic   [       OUT_WIN_W-1:0] area_out_window;
+  logic   [      SPAD_IDX_W-1:0] area_spad;
+  logic   [AREG_HOST_SLOT_W-1:0] addr_host;
+  logic   [       WIN_OFF_W-1:0] win_offset;
+  logic   [      HOST_OFF_W-1:0] host_offset;
+  logic   [       OUT_OFF_W-1:0] out_offset;
+  logic   [      CTRL_OFF_W-1:0] ctrl_offset;
 
   assign win_offset  = apb_paddr[WIN_OFF_W-1:0];
   assign host_offset = apb_paddr[HOST_OFF_W-1:0];
@@ -126,28 +129,28 @@ module gdv_regs_apb
     addr_host       = '0;
     area_window     = apb_paddr[WIN_OFF_W+:WIN_W];
     area_out_window = apb_paddr[OUT_OFF_W+:OUT_WIN_W];
-    area_spad       = apb_paddr[SPAD_IDX_W+1:2];
+    area_spad       = apb_paddr[REG_WORD_LSB+:SPAD_IDX_W];
 
     // global registers
     if (apb_paddr == AREG_ID) begin
       area = AREA_ID;
     end else if (apb_paddr == AREG_LINK_STATUS) begin
       area = AREA_LINK;
-    end else if (apb_paddr[APB_ADDR_W-1:4] == AREG_DRR_WEIGHT[APB_ADDR_W-1:4]) begin
+    end else if (apb_paddr[APB_ADDR_W-1:DRR_SPAN_W] == AREG_DRR_WEIGHT[APB_ADDR_W-1:DRR_SPAN_W]) begin
       area      = AREA_DRR;
-      addr_host = apb_paddr[3:2];
+      addr_host = apb_paddr[REG_WORD_LSB+:AREG_HOST_SLOT_W];
     end else if (apb_paddr == AREG_OUT_MISS) begin
       area = AREA_OUT_MISS;
     end else if (apb_paddr == AREG_OUT_MISS_ADDR_LO) begin
       area = AREA_MISS_LO;
     end else if (apb_paddr == AREG_OUT_MISS_ADDR_HI) begin
       area = AREA_MISS_HI;
-    end else if (apb_paddr[APB_ADDR_W-1:SPAD_IDX_W+2] == AREG_SPAD[APB_ADDR_W-1:SPAD_IDX_W+2]) begin
+    end else if (apb_paddr[APB_ADDR_W-1:SPAD_SPAN_W] == AREG_SPAD[APB_ADDR_W-1:SPAD_SPAN_W]) begin
       area = AREA_SPAD;
 
       // inbound windows and host control
     end else if (apb_paddr[APB_ADDR_W-1:HOST_SPAN_W] == AREG_HOST_BASE[APB_ADDR_W-1:HOST_SPAN_W]) begin
-      addr_host = apb_paddr[HOST_OFF_W+:2];
+      addr_host = apb_paddr[HOST_OFF_W+:AREG_HOST_SLOT_W];
       if (32'(host_offset) < NUM_WINDOWS * AREG_WIN_STRIDE) begin
         area = AREA_WIN;
         case (win_offset)
@@ -175,7 +178,7 @@ module gdv_regs_apb
 
       // outbound windows and their control
     end else if (apb_paddr[APB_ADDR_W-1:OUT_SPAN_W] == AREG_OUT_WIN_BASE[APB_ADDR_W-1:OUT_SPAN_W]) begin
-      addr_host = apb_paddr[OUT_OFF_W+OUT_WIN_W+:2];
+      addr_host = apb_paddr[OUT_OFF_W+OUT_WIN_W+:AREG_HOST_SLOT_W];
       area = AREA_OUT_WIN;
       case (out_offset)
         AREG_OUT_BASE_LO[OUT_OFF_W-1:0]: field = FIELD_BASE_LO;
@@ -186,7 +189,7 @@ module gdv_regs_apb
         default: area = AREA_NONE;
       endcase
     end else if (apb_paddr[APB_ADDR_W-1:CTRL_SPAN_W] == AREG_OUT_CTRL_BASE[APB_ADDR_W-1:CTRL_SPAN_W]) begin
-      addr_host = apb_paddr[CTRL_OFF_W+:2];
+      addr_host = apb_paddr[CTRL_OFF_W+:AREG_HOST_SLOT_W];
       area = AREA_OUT_CTRL;
       case (ctrl_offset)
         AREG_OUT_EN[CTRL_OFF_W-1:0]: field = FIELD_EN;
@@ -197,7 +200,7 @@ module gdv_regs_apb
       endcase
     end
 
-    if ((apb_paddr[1:0] != '0) || (32'(addr_host) >= NUM_HOSTS)) begin
+    if ((apb_paddr[REG_WORD_LSB-1:0] != '0) || (32'(addr_host) >= NUM_HOSTS)) begin
       area = AREA_NONE;
     end
   end
@@ -213,9 +216,9 @@ module gdv_regs_apb
   logic     [ NUM_HOSTS-1:0][   DRR_WEIGHT_W-1:0] weight_q;
   logic                                           out_miss_q;
   logic     [ FW_ADDR_W-1:0]                      out_miss_addr_q;
-  logic     [ NUM_HOSTS-1:0][          CNT_W-1:0] fault_cnt_q;
-  logic     [ NUM_HOSTS-1:0][          CNT_W-1:0] fault_drop_cnt_q;
-  logic     [ NUM_HOSTS-1:0][          CNT_W-1:0] mem_err_cnt_q;
+  logic     [ NUM_HOSTS-1:0][   AREG_COUNT_W-1:0] fault_cnt_q;
+  logic     [ NUM_HOSTS-1:0][   AREG_COUNT_W-1:0] fault_drop_cnt_q;
+  logic     [ NUM_HOSTS-1:0][   AREG_COUNT_W-1:0] mem_err_cnt_q;
 
   // decode held from the setup phase
   area_e                                          area_q;
@@ -260,9 +263,9 @@ module gdv_regs_apb
   always_comb begin
     size_bad = 1'b0;
     if ((area_q == AREA_WIN) && (field_q == FIELD_SIZE)) begin
-      size_bad = (apb_pwdata[SIZE_W-1:0] < WIN_SIZE_MIN) || (apb_pwdata[SIZE_W-1:0] > WIN_SIZE_MAX);
+      size_bad = (apb_pwdata[AREG_SIZE_W-1:0] < WIN_SIZE_MIN) || (apb_pwdata[AREG_SIZE_W-1:0] > WIN_SIZE_MAX);
     end else if ((area_q == AREA_OUT_WIN) && (field_q == FIELD_SIZE)) begin
-      size_bad = (apb_pwdata[SIZE_W-1:0] < WIN_SIZE_MIN) || (apb_pwdata[SIZE_W-1:0] > OUT_SIZE_MAX);
+      size_bad = (apb_pwdata[AREG_SIZE_W-1:0] < WIN_SIZE_MIN) || (apb_pwdata[AREG_SIZE_W-1:0] > OUT_SIZE_MAX);
     end
   end
 
@@ -270,15 +273,21 @@ module gdv_regs_apb
   assign write_ok = apb_write && !write_error;
 
   // write strobes
-  logic                  write_drr;
-  logic                  write_out_miss;
-  logic                  write_win;
-  logic                  write_host_ctrl;
-  logic                  write_out_win;
-  logic                  write_out_ctrl;
-  logic [APB_DATA_W-1:0] wdata;
+  logic                       write_drr;
+  logic                       write_out_miss;
+  logic                       write_win;
+  logic                       write_host_ctrl;
+  logic                       write_out_win;
+  logic                       write_out_ctrl;
+  logic      [APB_DATA_W-1:0] wdata;
+  logic      [ LO_PAGE_W-1:0] wdata_page;
+  win_attr_t                  wdata_attr;
+  logic                       unused_attr;
 
   assign wdata = apb_pwdata;
+  assign wdata_page = wdata[APB_DATA_W-1:WIN_PAGE_LSB];
+  assign wdata_attr = wdata;
+  assign unused_attr = ^{wdata_attr.reserved_31_11, wdata_attr.reserved_7_6, wdata_attr.reserved_3};
   assign write_drr = write_ok && (area_q == AREA_DRR);
   assign write_out_miss = write_ok && (area_q == AREA_OUT_MISS);
   assign write_win = write_ok && (area_q == AREA_WIN);
@@ -296,17 +305,17 @@ module gdv_regs_apb
       win_q <= {(NUM_HOSTS * NUM_WINDOWS) {WIN_RESET}};
     end else if (write_win) begin
       case (field_q)
-        FIELD_BASE_LO: win_q[area_host_q][area_window_q].base[19:0] <= wdata[31:12];
-        FIELD_BASE_HI: win_q[area_host_q][area_window_q].base[IN_PAGE_W-1:20] <= wdata;
-        FIELD_SIZE: win_q[area_host_q][area_window_q].size <= wdata[SIZE_W-1:0];
-        FIELD_XLAT_LO: win_q[area_host_q][area_window_q].xlat[19:0] <= wdata[31:12];
-        FIELD_XLAT_HI: win_q[area_host_q][area_window_q].xlat[XLAT_PAGE_W-1:20] <= wdata[XLAT_PAGE_W-21:0];
+        FIELD_BASE_LO: win_q[area_host_q][area_window_q].base[LO_PAGE_W-1:0] <= wdata_page;
+        FIELD_BASE_HI: win_q[area_host_q][area_window_q].base[IN_PAGE_W-1:LO_PAGE_W] <= wdata;
+        FIELD_SIZE: win_q[area_host_q][area_window_q].size <= wdata[AREG_SIZE_W-1:0];
+        FIELD_XLAT_LO: win_q[area_host_q][area_window_q].xlat[LO_PAGE_W-1:0] <= wdata_page;
+        FIELD_XLAT_HI: win_q[area_host_q][area_window_q].xlat[XLAT_PAGE_W-1:LO_PAGE_W] <= wdata[XLAT_HI_W-1:0];
         default: begin
-          win_q[area_host_q][area_window_q].rd         <= wdata[0];
-          win_q[area_host_q][area_window_q].wr         <= wdata[1];
-          win_q[area_host_q][area_window_q].persistent <= wdata[2];
-          win_q[area_host_q][area_window_q].group      <= wdata[5:4];
-          win_q[area_host_q][area_window_q].bar        <= wdata[10:8];
+          win_q[area_host_q][area_window_q].rd         <= wdata_attr.read;
+          win_q[area_host_q][area_window_q].wr         <= wdata_attr.write;
+          win_q[area_host_q][area_window_q].persistent <= wdata_attr.persistent;
+          win_q[area_host_q][area_window_q].group      <= wdata_attr.group;
+          win_q[area_host_q][area_window_q].bar        <= wdata_attr.bar;
         end
       endcase
     end
@@ -345,7 +354,7 @@ module gdv_regs_apb
 
   always_comb begin
     for (int b = 0; b < OUT_PAGE_W; b++) begin
-      size_mask[b] = (b + WIN_PAGE_LSB < 32'(wdata[SIZE_W-1:0]));
+      size_mask[b] = (b + WIN_PAGE_LSB < 32'(wdata[AREG_SIZE_W-1:0]));
     end
   end
 
@@ -354,11 +363,11 @@ module gdv_regs_apb
       out_q <= {(NUM_HOSTS * NUM_OUT_WINDOWS) {OUT_RESET}};
     end else if (write_out_win) begin
       case (field_q)
-        FIELD_BASE_LO: out_q[area_host_q][area_out_window_q].base[19:0] <= wdata[31:12];
-        FIELD_BASE_HI: out_q[area_host_q][area_out_window_q].base[OUT_PAGE_W-1:20] <= wdata[OUT_PAGE_W-21:0];
+        FIELD_BASE_LO: out_q[area_host_q][area_out_window_q].base[LO_PAGE_W-1:0] <= wdata_page;
+        FIELD_BASE_HI: out_q[area_host_q][area_out_window_q].base[OUT_PAGE_W-1:LO_PAGE_W] <= wdata[OUT_HI_W-1:0];
         FIELD_SIZE: out_q[area_host_q][area_out_window_q].mask <= size_mask;
-        FIELD_XLAT_LO: out_q[area_host_q][area_out_window_q].xlat[19:0] <= wdata[31:12];
-        default: out_q[area_host_q][area_out_window_q].xlat[IN_PAGE_W-1:20] <= wdata;
+        FIELD_XLAT_LO: out_q[area_host_q][area_out_window_q].xlat[LO_PAGE_W-1:0] <= wdata_page;
+        default: out_q[area_host_q][area_out_window_q].xlat[IN_PAGE_W-1:LO_PAGE_W] <= wdata;
       endcase
     end
   end
@@ -470,15 +479,25 @@ module gdv_regs_apb
   end
 
   // read data, taken in the first access cycle
-  win_reg_t win_sel;
-  out_reg_t out_sel;
+  win_reg_t  win_sel;
+  win_attr_t win_sel_attr;
+  out_reg_t  out_sel;
 
   assign win_sel = win_q[area_host_q][area_window_q];
   assign out_sel = out_q[area_host_q][area_out_window_q];
 
+  always_comb begin
+    win_sel_attr            = '0;
+    win_sel_attr.read       = win_sel.rd;
+    win_sel_attr.write      = win_sel.wr;
+    win_sel_attr.persistent = win_sel.persistent;
+    win_sel_attr.group      = win_sel.group;
+    win_sel_attr.bar        = win_sel.bar;
+  end
+
   // size back from the top of the mask
   logic [OUT_PAGE_W:0] out_sel_mask;
-  logic [  SIZE_W-1:0] out_sel_size;
+  logic [AREG_SIZE_W-1:0] out_sel_size;
 
   assign out_sel_mask = {1'b0, out_sel.mask};
 
@@ -486,7 +505,7 @@ module gdv_regs_apb
     out_sel_size = '0;
     for (int b = 0; b < OUT_PAGE_W; b++) begin
       if (out_sel_mask[b] && !out_sel_mask[b+1]) begin
-        out_sel_size = out_sel_size | SIZE_W'(b + WIN_PAGE_LSB + 1);
+        out_sel_size = out_sel_size | AREG_SIZE_W'(b + WIN_PAGE_LSB + 1);
       end
     end
     if (!out_sel_mask[0]) begin
@@ -501,23 +520,17 @@ module gdv_regs_apb
       AREA_LINK: read_data = APB_DATA_W'(host_link_up);
       AREA_DRR: read_data = APB_DATA_W'(weight_q[area_host_q]);
       AREA_OUT_MISS: read_data = APB_DATA_W'(out_miss_q);
-      AREA_MISS_LO: read_data = out_miss_addr_q[31:0];
-      AREA_MISS_HI: read_data = APB_DATA_W'(out_miss_addr_q[FW_ADDR_W-1:32]);
+      AREA_MISS_LO: read_data = out_miss_addr_q[APB_DATA_W-1:0];
+      AREA_MISS_HI: read_data = APB_DATA_W'(out_miss_addr_q[FW_ADDR_W-1:APB_DATA_W]);
       AREA_SPAD: read_data = spad_apb_data[area_spad_q];
       AREA_WIN: begin
         case (field_q)
-          FIELD_BASE_LO: read_data = {win_sel.base[19:0], 12'h000};
-          FIELD_BASE_HI: read_data = win_sel.base[IN_PAGE_W-1:20];
+          FIELD_BASE_LO: read_data = {win_sel.base[LO_PAGE_W-1:0], WIN_PAGE_LSB'(0)};
+          FIELD_BASE_HI: read_data = win_sel.base[IN_PAGE_W-1:LO_PAGE_W];
           FIELD_SIZE: read_data = APB_DATA_W'(win_sel.size);
-          FIELD_XLAT_LO: read_data = {win_sel.xlat[19:0], 12'h000};
-          FIELD_XLAT_HI: read_data = APB_DATA_W'(win_sel.xlat[XLAT_PAGE_W-1:20]);
-          default: begin
-            read_data[0]    = win_sel.rd;
-            read_data[1]    = win_sel.wr;
-            read_data[2]    = win_sel.persistent;
-            read_data[5:4]  = win_sel.group;
-            read_data[10:8] = win_sel.bar;
-          end
+          FIELD_XLAT_LO: read_data = {win_sel.xlat[LO_PAGE_W-1:0], WIN_PAGE_LSB'(0)};
+          FIELD_XLAT_HI: read_data = APB_DATA_W'(win_sel.xlat[XLAT_PAGE_W-1:LO_PAGE_W]);
+          default: read_data = win_sel_attr;
         endcase
       end
       AREA_HOST_CTRL: begin
@@ -532,11 +545,11 @@ module gdv_regs_apb
       end
       AREA_OUT_WIN: begin
         case (field_q)
-          FIELD_BASE_LO: read_data = {out_sel.base[19:0], 12'h000};
-          FIELD_BASE_HI: read_data = APB_DATA_W'(out_sel.base[OUT_PAGE_W-1:20]);
+          FIELD_BASE_LO: read_data = {out_sel.base[LO_PAGE_W-1:0], WIN_PAGE_LSB'(0)};
+          FIELD_BASE_HI: read_data = APB_DATA_W'(out_sel.base[OUT_PAGE_W-1:LO_PAGE_W]);
           FIELD_SIZE: read_data = APB_DATA_W'(out_sel_size);
-          FIELD_XLAT_LO: read_data = {out_sel.xlat[19:0], 12'h000};
-          default: read_data = out_sel.xlat[IN_PAGE_W-1:20];
+          FIELD_XLAT_LO: read_data = {out_sel.xlat[LO_PAGE_W-1:0], WIN_PAGE_LSB'(0)};
+          default: read_data = out_sel.xlat[IN_PAGE_W-1:LO_PAGE_W];
         endcase
       end
       AREA_OUT_CTRL: begin

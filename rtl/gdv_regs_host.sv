@@ -15,7 +15,7 @@ module gdv_regs_host
     output reg_rsp_t                                                  regs_route_rsp,
     output logic                                                      host_peer_db_set_valid,
     output logic        [                 HOST_W-1:0]                 host_peer_db_set_peer,
-    output logic        [                        7:0]                 host_peer_db_set_bits,
+    output logic        [              DB_HOST_W-1:0]                 host_peer_db_set_bits,
     input  logic        [             REG_DATA_W-1:0]                 peer_host_db_set,
     output logic                                                      host_spad_wr_valid,
     output logic        [$clog2(NUM_SCRATCHPADS)-1:0]                 host_spad_wr_index,
@@ -37,6 +37,12 @@ module gdv_regs_host
 
   localparam int unsigned SPAD_IDX_W = $clog2(NUM_SCRATCHPADS);
   localparam int unsigned DB_W = REG_DATA_W;
+  localparam int unsigned DB_SET_SPAN_W = REG_WORD_LSB + HREG_PEER_SLOT_W;
+  localparam int unsigned SPAD_SPAN_W = REG_WORD_LSB + SPAD_IDX_W;
+  localparam int unsigned MSIX_SPAN_W = HREG_MSIX_REG_W + VECTOR_W;
+  localparam int unsigned GRP_SPAN_W = HREG_GRP_REG_W + HREG_GRP_SLOT_W;
+  localparam int unsigned FAULT_SPAN_W = REG_WORD_LSB + HREG_FAULT_WORD_W;
+  localparam int unsigned MSIX_WORD_W = HREG_MSIX_REG_W - REG_WORD_LSB;
 
   typedef struct packed {
     logic [REG_DATA_W-1:0] addr_lo;
@@ -44,6 +50,17 @@ module gdv_regs_host
     logic [REG_DATA_W-1:0] data;
     logic                  masked;
   } msix_row_t;
+
+  localparam logic [MSIX_WORD_W-1:0] MSIX_ADDR_LO_WORD = HREG_MSIX_ADDR_LO[HREG_MSIX_REG_W-1:REG_WORD_LSB];
+  localparam logic [MSIX_WORD_W-1:0] MSIX_ADDR_HI_WORD = HREG_MSIX_ADDR_HI[HREG_MSIX_REG_W-1:REG_WORD_LSB];
+  localparam logic [MSIX_WORD_W-1:0] MSIX_DATA_WORD = HREG_MSIX_DATA[HREG_MSIX_REG_W-1:REG_WORD_LSB];
+  localparam logic [MSIX_WORD_W-1:0] MSIX_CTRL_WORD = HREG_MSIX_CTRL[HREG_MSIX_REG_W-1:REG_WORD_LSB];
+
+  localparam logic [HREG_GRP_REG_W-1:0] GRP_RECORD_LO_REG = HREG_GRP_RECORD_LO[HREG_GRP_REG_W-1:0];
+  localparam logic [HREG_GRP_REG_W-1:0] GRP_RECORD_HI_REG = HREG_GRP_RECORD_HI[HREG_GRP_REG_W-1:0];
+  localparam logic [HREG_GRP_REG_W-1:0] GRP_COALESCE_REG = HREG_GRP_COALESCE[HREG_GRP_REG_W-1:0];
+  localparam logic [HREG_GRP_REG_W-1:0] GRP_ERR_REG = HREG_GRP_ERR[HREG_GRP_REG_W-1:0];
+  localparam logic [HREG_GRP_REG_W-1:0] GRP_SEQ_REG = HREG_GRP_SEQ[HREG_GRP_REG_W-1:0];
 
   localparam msix_row_t MSIX_ROW_RESET = '{addr_lo: '0, addr_hi: '0, data: '0, masked: 1'b1};
 
@@ -96,35 +113,42 @@ module gdv_regs_host
   assign unused_queue = ^{queue_full, queue_count, queue_head.host, queue_head.stale};
 
   // head decode
-  logic [REG_OFFSET_W-1:0] head_offset;
-  logic                    head_is_db_set;
-  logic                    head_is_spad;
-  logic                    head_is_msix;
-  logic                    head_is_grp;
-  logic [      HOST_W-1:0] head_peer;
-  logic [  SPAD_IDX_W-1:0] head_spad_index;
-  logic [    VECTOR_W-1:0] head_vector;
-  logic [             3:0] head_msix_reg;
-  logic [             2:0] head_group;
-  logic [             4:0] head_grp_reg;
-  logic                    head_peer_visible;
-  logic                    head_barrier_met;
-  logic                    head_exec;
-  logic                    head_write;
-  logic                    head_read;
+  logic        [    REG_OFFSET_W-1:0] head_offset;
+  logic                               head_is_db_set;
+  logic                               head_is_spad;
+  logic                               head_is_msix;
+  logic                               head_is_grp;
+  logic        [          HOST_W-1:0] head_peer;
+  logic        [      SPAD_IDX_W-1:0] head_spad_index;
+  logic        [        VECTOR_W-1:0] head_vector;
+  logic        [     MSIX_WORD_W-1:0] head_msix_word;
+  logic        [HREG_PEER_SLOT_W-1:0] head_peer_slot;
+  logic        [ HREG_GRP_SLOT_W-1:0] head_group;
+  logic        [  HREG_GRP_REG_W-1:0] head_grp_reg;
+  fault_word_e                        head_fault_word;
+  logic                               head_is_fault_head;
+  logic                               head_peer_visible;
+  logic                               head_barrier_met;
+  logic                               head_exec;
+  logic                               head_write;
+  logic                               head_read;
 
   assign head_offset = queue_head.offset;
-  assign head_is_db_set = (head_offset[REG_OFFSET_W-1:4] == HREG_DB_SET[REG_OFFSET_W-1:4]) &&
-      (32'(head_offset[3:2]) < NUM_HOSTS);
-  assign head_is_spad = (head_offset[REG_OFFSET_W-1:6] == HREG_SPAD[REG_OFFSET_W-1:6]);
-  assign head_is_msix = (head_offset[REG_OFFSET_W-1:7] == HREG_MSIX_TABLE[REG_OFFSET_W-1:7]);
-  assign head_is_grp = (head_offset[REG_OFFSET_W-1:8] == HREG_GRP_BASE[REG_OFFSET_W-1:8]);
-  assign head_peer = HOST_W'(head_offset[3:2]);
-  assign head_spad_index = head_offset[SPAD_IDX_W+1:2];
-  assign head_vector = head_offset[VECTOR_W+3:4];
-  assign head_msix_reg = head_offset[3:0];
-  assign head_group = head_offset[7:5];
-  assign head_grp_reg = head_offset[4:0];
+  assign head_peer_slot = head_offset[REG_WORD_LSB+:HREG_PEER_SLOT_W];
+  assign head_is_db_set = (head_offset[REG_OFFSET_W-1:DB_SET_SPAN_W] == HREG_DB_SET[REG_OFFSET_W-1:DB_SET_SPAN_W]) &&
+      (32'(head_peer_slot) < NUM_HOSTS);
+  assign head_is_spad = (head_offset[REG_OFFSET_W-1:SPAD_SPAN_W] == HREG_SPAD[REG_OFFSET_W-1:SPAD_SPAN_W]);
+  assign head_is_msix = (head_offset[REG_OFFSET_W-1:MSIX_SPAN_W] == HREG_MSIX_TABLE[REG_OFFSET_W-1:MSIX_SPAN_W]);
+  assign head_is_grp = (head_offset[REG_OFFSET_W-1:GRP_SPAN_W] == HREG_GRP_BASE[REG_OFFSET_W-1:GRP_SPAN_W]);
+  assign head_is_fault_head =
+      (head_offset[REG_OFFSET_W-1:FAULT_SPAN_W] == HREG_FAULT_HEAD[REG_OFFSET_W-1:FAULT_SPAN_W]);
+  assign head_peer = HOST_W'(head_peer_slot);
+  assign head_spad_index = head_offset[REG_WORD_LSB+:SPAD_IDX_W];
+  assign head_vector = head_offset[HREG_MSIX_REG_W+:VECTOR_W];
+  assign head_msix_word = head_offset[HREG_MSIX_REG_W-1:REG_WORD_LSB];
+  assign head_group = head_offset[HREG_GRP_REG_W+:HREG_GRP_SLOT_W];
+  assign head_grp_reg = head_offset[HREG_GRP_REG_W-1:0];
+  assign head_fault_word = fault_word_e'(head_offset[REG_WORD_LSB+:HREG_FAULT_WORD_W]);
 
   assign head_peer_visible = queue_head.write && (head_is_db_set || head_is_spad);
   assign head_barrier_met = seq_reached(tracker_regs_retire_seq, queue_head.barrier);
@@ -155,7 +179,7 @@ module gdv_regs_host
   // peer-visible writes
   assign host_peer_db_set_valid = head_write && head_is_db_set;
   assign host_peer_db_set_peer = head_peer;
-  assign host_peer_db_set_bits = head_wdata[7:0];
+  assign host_peer_db_set_bits = head_wdata[DB_HOST_W-1:0];
   assign host_spad_wr_valid = head_write && head_is_spad;
   assign host_spad_wr_index = head_spad_index;
   assign host_spad_wr_data = head_wdata;
@@ -225,6 +249,7 @@ module gdv_regs_host
   assign fault_fire = (ingress_regs_fault_count != '0) && !fault_nonempty_q;
 
   // msi-x table
+  // ingress refuses an unaligned register offset, so the word index alone names each field of an entry
   msix_row_t [NUM_VECTORS-1:0] msix_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -233,12 +258,11 @@ module gdv_regs_host
     end else if (link_fall) begin
       msix_q <= {NUM_VECTORS{MSIX_ROW_RESET}};
     end else if (write_msix) begin
-      case (head_msix_reg)
-        HREG_MSIX_ADDR_LO[3:0]: msix_q[head_vector].addr_lo <= {head_wdata[REG_DATA_W-1:2], 2'b00};
-        HREG_MSIX_ADDR_HI[3:0]: msix_q[head_vector].addr_hi <= head_wdata;
-        HREG_MSIX_DATA[3:0]: msix_q[head_vector].data <= head_wdata;
-        HREG_MSIX_CTRL[3:0]: msix_q[head_vector].masked <= head_wdata[0];
-        default: msix_q[head_vector].masked <= msix_q[head_vector].masked;
+      case (head_msix_word)
+        MSIX_ADDR_LO_WORD: msix_q[head_vector].addr_lo <= {head_wdata[REG_DATA_W-1:MSIX_ADDR_LSB], MSIX_ADDR_LSB'(0)};
+        MSIX_ADDR_HI_WORD: msix_q[head_vector].addr_hi <= head_wdata;
+        MSIX_DATA_WORD: msix_q[head_vector].data <= head_wdata;
+        MSIX_CTRL_WORD: msix_q[head_vector].masked <= head_wdata[0];
       endcase
     end
   end
@@ -318,49 +342,53 @@ module gdv_regs_host
   assign regs_outbound_msg_vector = msg_vector_q;
 
   // read data
-  logic       [REG_DATA_W-1:0] read_data;
-  grp_state_t                  head_grp;
-  msix_row_t                   head_msix;
+  logic        [REG_DATA_W-1:0] read_data;
+  grp_state_t                   head_grp;
+  msix_row_t                    head_msix;
+  fault_info_t                  fault_info;
 
   assign head_grp  = flush_regs_grp_state[head_group[GROUP_W-1:0]];
   assign head_msix = msix_q[head_vector];
+
+  always_comb begin
+    fault_info       = '0;
+    fault_info.id    = ingress_regs_fault_head.id;
+    fault_info.len   = ingress_regs_fault_head.len;
+    fault_info.bar   = ingress_regs_fault_head.bar;
+    fault_info.write = ingress_regs_fault_head.write;
+    fault_info.cause = ingress_regs_fault_head.cause;
+    fault_info.size  = ingress_regs_fault_head.size;
+    fault_info.burst = ingress_regs_fault_head.burst;
+  end
 
   always_comb begin
     read_data = '0;
     if (head_is_spad) begin
       read_data = spad_host_data[head_spad_index];
     end else if (head_is_msix) begin
-      case (head_msix_reg)
-        HREG_MSIX_ADDR_LO[3:0]: read_data = head_msix.addr_lo;
-        HREG_MSIX_ADDR_HI[3:0]: read_data = head_msix.addr_hi;
-        HREG_MSIX_DATA[3:0]: read_data = head_msix.data;
-        default: read_data = REG_DATA_W'(head_msix.masked);
+      case (head_msix_word)
+        MSIX_ADDR_LO_WORD: read_data = head_msix.addr_lo;
+        MSIX_ADDR_HI_WORD: read_data = head_msix.addr_hi;
+        MSIX_DATA_WORD: read_data = head_msix.data;
+        MSIX_CTRL_WORD: read_data = REG_DATA_W'(head_msix.masked);
       endcase
     end else if (head_is_grp) begin
       if (32'(head_group) < NUM_GROUPS) begin
         case (head_grp_reg)
-          HREG_GRP_RECORD_LO[4:0]: read_data = {head_grp.record_addr[31:4], 4'h0};
-          HREG_GRP_RECORD_HI[4:0]: read_data = head_grp.record_addr[63:32];
-          HREG_GRP_COALESCE[4:0]: read_data = REG_DATA_W'(head_grp.coalesce);
-          HREG_GRP_ERR[4:0]: read_data = REG_DATA_W'(head_grp.err);
-          HREG_GRP_SEQ[4:0]: read_data = {head_grp.seq_done, head_grp.seq_next};
+          GRP_RECORD_LO_REG: read_data = {head_grp.record_addr[REG_DATA_W-1:RECORD_ADDR_LSB], RECORD_ADDR_LSB'(0)};
+          GRP_RECORD_HI_REG: read_data = head_grp.record_addr[HOST_ADDR_W-1:REG_DATA_W];
+          GRP_COALESCE_REG: read_data = REG_DATA_W'(head_grp.coalesce);
+          GRP_ERR_REG: read_data = REG_DATA_W'(head_grp.err);
+          GRP_SEQ_REG: read_data = {head_grp.seq_done, head_grp.seq_next};
           default: read_data = '0;
         endcase
       end
-    end else if (head_offset[REG_OFFSET_W-1:4] == HREG_FAULT_HEAD[REG_OFFSET_W-1:4]) begin
+    end else if (head_is_fault_head) begin
       if (ingress_regs_fault_count != '0) begin
-        case (head_offset[3:2])
-          2'd0: read_data = ingress_regs_fault_head.addr[31:0];
-          2'd1: read_data = ingress_regs_fault_head.addr[63:32];
-          2'd2: begin
-            read_data[7:0]   = ingress_regs_fault_head.id;
-            read_data[15:8]  = ingress_regs_fault_head.len;
-            read_data[18:16] = ingress_regs_fault_head.bar;
-            read_data[19]    = ingress_regs_fault_head.write;
-            read_data[23:20] = ingress_regs_fault_head.cause;
-            read_data[26:24] = ingress_regs_fault_head.size;
-            read_data[29:28] = ingress_regs_fault_head.burst;
-          end
+        case (head_fault_word)
+          FAULT_WORD_ADDR_LO: read_data = ingress_regs_fault_head.addr[REG_DATA_W-1:0];
+          FAULT_WORD_ADDR_HI: read_data = ingress_regs_fault_head.addr[HOST_ADDR_W-1:REG_DATA_W];
+          FAULT_WORD_INFO: read_data = fault_info;
           default: read_data = '0;
         endcase
       end
@@ -395,7 +423,7 @@ module gdv_regs_host
     if (head_read) begin
       rsp_q.slot  <= queue_head.rd_slot;
       rsp_q.data  <= read_data;
-      rsp_q.lane  <= head_offset[BEAT_LSB-1:2];
+      rsp_q.lane  <= head_offset[BEAT_LSB-1:REG_WORD_LSB];
       rsp_q.resp  <= RESP_OKAY;
       rsp_q.stale <= 1'b0;
     end
