@@ -1,11 +1,7 @@
 module gdv_host_ingress
   import gdv_pkg::*;
   import gdv_ingress_pkg::*;
-#(
-    /* verilator lint_off UNUSEDPARAM */  // host number is not needed inside the slave
-    parameter int unsigned HOST = 0
-    /* verilator lint_on UNUSEDPARAM */
-) (
+(
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           link_up,

@@ -3,7 +3,6 @@ module gdv_mem_sched
 (
     input  logic                                        clk,
     input  logic                                        rst_n,
-    input  logic    [  NUM_HOSTS-1:0]                   host_link_up,
     input  logic    [  NUM_HOSTS-1:0]                   ingress_sched_row_valid,
     input  wrow_t   [  NUM_HOSTS-1:0]                   ingress_sched_row,
     output logic    [  NUM_HOSTS-1:0]                   sched_ingress_row_ready,
@@ -99,13 +98,6 @@ module gdv_mem_sched
   logic    [NUM_HOSTS-1:0]                   wbuf_burst_ready;
   logic    [NUM_HOSTS-1:0]                   wbuf_burst_drop;
   logic                                      wbuf_wq_full;
-
-  // link-down needs no action here. A burst cut short arrives with drop set on its last row and a
-  // read of a fallen link still runs so that its tracker can be freed.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic    [NUM_HOSTS-1:0]                   link_unused;
-  assign link_unused = host_link_up;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // per-host aw and ar queues
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host

@@ -242,9 +242,7 @@ module gdv_top
   );
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-    gdv_host_ingress #(
-        .HOST(h)
-    ) u_ingress (
+    gdv_host_ingress u_ingress (
         .clk                           (clk),
         .rst_n                         (rst_sync_n),
         .link_up                       (host_link_up[h]),
@@ -356,7 +354,6 @@ module gdv_top
   gdv_mem_sched u_sched (
       .clk                       (clk),
       .rst_n                     (rst_sync_n),
-      .host_link_up              (host_link_up),
       .ingress_sched_row_valid   (ingress_sched_row_valid),
       .ingress_sched_row         (ingress_sched_row),
       .sched_ingress_row_ready   (sched_ingress_row_ready),

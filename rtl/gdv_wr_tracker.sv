@@ -44,37 +44,37 @@ module gdv_wr_tracker
   logic                                                       run_q;
 
   // stage 1
-  logic       [  NUM_HOSTS-1:0][LINE_HASH_W-1:0]              s1_line_index;
-  logic       [  NUM_HOSTS-1:0][ LINE_BANKS-1:0]              s1_line_banks;
-  logic       [  NUM_HOSTS-1:0]                               s1_line_hit;
-  logic       [  NUM_HOSTS-1:0]                               s1_eligible;
-  logic       [  NUM_HOSTS-1:0]                               s1_grant;
-  logic       [  NUM_HOSTS-1:0]                               s1_write;
-  logic       [  NUM_HOSTS-1:0]                               s1_read;
-  logic       [  NUM_HOSTS-1:0]                               s1_close;
-  logic       [     HOST_W-1:0]                               s1_host;
-  seg_t                                                       s1_seg;
-  logic                                                       s1_hit;
-  logic       [LINE_HASH_W-1:0]                               s1_index;
-  logic       [ LINE_BANKS-1:0]                               s1_banks;
+  logic       [  NUM_HOSTS-1:0][LINE_HASH_W-1:0]              line_index_s1;
+  logic       [  NUM_HOSTS-1:0][ LINE_BANKS-1:0]              line_banks_s1;
+  logic       [  NUM_HOSTS-1:0]                               line_hit_s1;
+  logic       [  NUM_HOSTS-1:0]                               eligible_s1;
+  logic       [  NUM_HOSTS-1:0]                               grant_s1;
+  logic       [  NUM_HOSTS-1:0]                               write_s1;
+  logic       [  NUM_HOSTS-1:0]                               read_s1;
+  logic       [  NUM_HOSTS-1:0]                               close_s1;
+  logic       [     HOST_W-1:0]                               host_s1;
+  seg_t                                                       seg_s1;
+  logic                                                       hit_s1;
+  logic       [LINE_HASH_W-1:0]                               index_s1;
+  logic       [ LINE_BANKS-1:0]                               banks_s1;
   logic       [  NUM_HOSTS-1:0]                               link_up_q;
 
   // stage 2
-  logic                                                       s2_valid_q;
-  logic       [     HOST_W-1:0]                               s2_host_q;
-  seg_t                                                       s2_seg_q;
-  logic                                                       s2_hit_q;
-  logic       [LINE_HASH_W-1:0]                               s2_line_index_q;
-  logic       [ LINE_BANKS-1:0]                               s2_line_banks_q;
-  logic                                                       s2_write;
-  logic                                                       s2_read;
-  logic                                                       s2_close;
-  logic                                                       s2_reg;
-  logic                                                       s2_stale;
-  logic       [ MEM_ADDR_W-1:0]                               s2_row_addr;
-  logic       [  SEG_ROW_W-1:0]                               s2_rows;
-  logic       [    EPOCH_W-1:0]                               s2_epoch;
-  wr_state_t                                                  s2_state;
+  logic                                                       valid_s2_q;
+  logic       [     HOST_W-1:0]                               host_s2_q;
+  seg_t                                                       seg_s2_q;
+  logic                                                       hit_s2_q;
+  logic       [LINE_HASH_W-1:0]                               line_index_s2_q;
+  logic       [ LINE_BANKS-1:0]                               line_banks_s2_q;
+  logic                                                       write_s2;
+  logic                                                       read_s2;
+  logic                                                       close_s2;
+  logic                                                       reg_s2;
+  logic                                                       stale_s2;
+  logic       [ MEM_ADDR_W-1:0]                               row_addr_s2;
+  logic       [  SEG_ROW_W-1:0]                               rows_s2;
+  logic       [    EPOCH_W-1:0]                               epoch_s2;
+  wr_state_t                                                  state_s2;
 
   // tables
   logic       [  NUM_HOSTS-1:0][   WR_SEQ_W-1:0]              alloc_seq_q;
@@ -123,34 +123,34 @@ module gdv_wr_tracker
 
   // stage 1 eligibility per host head
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_s1
-    assign s1_line_index[h] = line_hash(ingress_tracker_seg[h].addr);
-    assign s1_line_banks[h] = line_banks(ingress_tracker_seg[h].addr, ingress_tracker_seg[h].beats);
-    assign s1_write[h] = s1_grant[h] && (ingress_tracker_seg[h].op == SEG_WRITE);
-    assign s1_read[h] = s1_grant[h] && (ingress_tracker_seg[h].op == SEG_READ);
-    assign s1_close[h] = s1_grant[h] && ((ingress_tracker_seg[h].op == SEG_FLUSH)
+    assign line_index_s1[h] = line_hash(ingress_tracker_seg[h].addr);
+    assign line_banks_s1[h] = line_banks(ingress_tracker_seg[h].addr, ingress_tracker_seg[h].beats);
+    assign write_s1[h] = grant_s1[h] && (ingress_tracker_seg[h].op == SEG_WRITE);
+    assign read_s1[h] = grant_s1[h] && (ingress_tracker_seg[h].op == SEG_READ);
+    assign close_s1[h] = grant_s1[h] && ((ingress_tracker_seg[h].op == SEG_FLUSH)
                                        || (ingress_tracker_seg[h].op == SEG_SYNC));
 
     always_comb begin
       unique case (ingress_tracker_seg[h].op)
         SEG_WRITE: begin
-          s1_eligible[h] = wr_can_alloc[h] && !sched_tracker_aw_afull[h]
+          eligible_s1[h] = wr_can_alloc[h] && !sched_tracker_aw_afull[h]
                         && !(ingress_tracker_seg[h].persistent
                              && epoch_full[h][ingress_tracker_seg[h].group]);
         end
         SEG_READ: begin
-          s1_eligible[h] = rd_can_alloc[h] && !sched_tracker_ar_afull[h] && !held_block[h] && !release_any;
+          eligible_s1[h] = rd_can_alloc[h] && !sched_tracker_ar_afull[h] && !held_block[h] && !release_any;
         end
         SEG_FLUSH, SEG_SYNC: begin
-          s1_eligible[h] = !epoch_full[h][ingress_tracker_seg[h].group];
+          eligible_s1[h] = !epoch_full[h][ingress_tracker_seg[h].group];
         end
         SEG_GRP_WRITE: begin
-          s1_eligible[h] = 1'b1;
+          eligible_s1[h] = 1'b1;
         end
         SEG_REG_WRITE, SEG_REG_READ: begin
-          s1_eligible[h] = !regs_tracker_op_afull[h];
+          eligible_s1[h] = !regs_tracker_op_afull[h];
         end
         default: begin
-          s1_eligible[h] = 1'b0;
+          eligible_s1[h] = 1'b0;
         end
       endcase
     end
@@ -161,114 +161,114 @@ module gdv_wr_tracker
   ) u_stream_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (ingress_tracker_seg_valid & s1_eligible & {NUM_HOSTS{run_q}}),
+      .req    (ingress_tracker_seg_valid & eligible_s1 & {NUM_HOSTS{run_q}}),
       .advance(1'b1),
-      .grant  (s1_grant)
+      .grant  (grant_s1)
   );
 
   // and-or select on the one-hot grant
   always_comb begin
-    s1_host  = '0;
-    s1_seg   = '0;
-    s1_hit   = 1'b0;
-    s1_index = '0;
-    s1_banks = '0;
+    host_s1  = '0;
+    seg_s1   = '0;
+    hit_s1   = 1'b0;
+    index_s1 = '0;
+    banks_s1 = '0;
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
-      if (s1_grant[h]) begin
-        s1_host = s1_host | HOST_W'(h);
+      if (grant_s1[h]) begin
+        host_s1 = host_s1 | HOST_W'(h);
       end
-      s1_seg   = s1_seg | (ingress_tracker_seg[h] & {$bits(seg_t) {s1_grant[h]}});
-      s1_hit   = s1_hit | (s1_line_hit[h] && s1_grant[h]);
-      s1_index = s1_index | (s1_line_index[h] & {LINE_HASH_W{s1_grant[h]}});
-      s1_banks = s1_banks | (s1_line_banks[h] & {LINE_BANKS{s1_grant[h]}});
+      seg_s1   = seg_s1 | (ingress_tracker_seg[h] & {$bits(seg_t) {grant_s1[h]}});
+      hit_s1   = hit_s1 | (line_hit_s1[h] && grant_s1[h]);
+      index_s1 = index_s1 | (line_index_s1[h] & {LINE_HASH_W{grant_s1[h]}});
+      banks_s1 = banks_s1 | (line_banks_s1[h] & {LINE_BANKS{grant_s1[h]}});
     end
   end
 
-  assign tracker_ingress_seg_ready = s1_grant;
+  assign tracker_ingress_seg_ready = grant_s1;
 
   // stage 2 register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q <= 1'b0;
+      valid_s2_q <= 1'b0;
     end else begin
-      s2_valid_q <= (s1_grant != '0);
+      valid_s2_q <= (grant_s1 != '0);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_grant != '0) begin
-      s2_host_q       <= s1_host;
-      s2_seg_q        <= s1_seg;
-      s2_hit_q        <= s1_hit;
-      s2_line_index_q <= s1_index;
-      s2_line_banks_q <= s1_banks;
+    if (grant_s1 != '0) begin
+      host_s2_q       <= host_s1;
+      seg_s2_q        <= seg_s1;
+      hit_s2_q        <= hit_s1;
+      line_index_s2_q <= index_s1;
+      line_banks_s2_q <= banks_s1;
     end
   end
 
   // stage 2 decode
-  assign s2_write = s2_valid_q && (s2_seg_q.op == SEG_WRITE);
-  assign s2_read = s2_valid_q && (s2_seg_q.op == SEG_READ);
-  assign s2_close = s2_valid_q && ((s2_seg_q.op == SEG_FLUSH) || (s2_seg_q.op == SEG_SYNC));
-  assign s2_reg = s2_valid_q && ((s2_seg_q.op == SEG_REG_WRITE) || (s2_seg_q.op == SEG_REG_READ));
+  assign write_s2 = valid_s2_q && (seg_s2_q.op == SEG_WRITE);
+  assign read_s2 = valid_s2_q && (seg_s2_q.op == SEG_READ);
+  assign close_s2 = valid_s2_q && ((seg_s2_q.op == SEG_FLUSH) || (seg_s2_q.op == SEG_SYNC));
+  assign reg_s2 = valid_s2_q && ((seg_s2_q.op == SEG_REG_WRITE) || (seg_s2_q.op == SEG_REG_READ));
   // link_up_q holds the link state seen in stage 1
-  assign s2_stale = s2_seg_q.stale || !link_up_q[s2_host_q] || !host_link_up[s2_host_q];
-  assign s2_row_addr = {s2_seg_q.addr[MEM_ADDR_W-1:ROW_LSB], ROW_LSB'(0)};
-  assign s2_rows = seg_rows(s2_seg_q.addr, s2_seg_q.beats);
-  assign s2_epoch = epoch_current[s2_host_q][s2_seg_q.group];
+  assign stale_s2 = seg_s2_q.stale || !link_up_q[host_s2_q] || !host_link_up[host_s2_q];
+  assign row_addr_s2 = {seg_s2_q.addr[MEM_ADDR_W-1:ROW_LSB], ROW_LSB'(0)};
+  assign rows_s2 = seg_rows(seg_s2_q.addr, seg_s2_q.beats);
+  assign epoch_s2 = epoch_current[host_s2_q][seg_s2_q.group];
 
-  assign s2_state.group = s2_seg_q.group;
-  assign s2_state.epoch = s2_epoch;
-  assign s2_state.persistent = s2_seg_q.persistent;
-  assign s2_state.window = s2_seg_q.window;
-  assign s2_state.line_index = s2_line_index_q;
-  assign s2_state.line_banks = s2_line_banks_q;
+  assign state_s2.group = seg_s2_q.group;
+  assign state_s2.epoch = epoch_s2;
+  assign state_s2.persistent = seg_s2_q.persistent;
+  assign state_s2.window = seg_s2_q.window;
+  assign state_s2.line_index = line_index_s2_q;
+  assign state_s2.line_banks = line_banks_s2_q;
 
   // write segment to the aw queue
-  assign tracker_sched_aw_valid = s2_write;
-  assign tracker_sched_aw.host = s2_host_q;
-  assign tracker_sched_aw.addr = s2_row_addr;
-  assign tracker_sched_aw.rows = s2_rows;
-  assign tracker_sched_aw.persistent = s2_seg_q.persistent;
-  assign tracker_sched_aw.burst_last = s2_seg_q.last;
+  assign tracker_sched_aw_valid = write_s2;
+  assign tracker_sched_aw.host = host_s2_q;
+  assign tracker_sched_aw.addr = row_addr_s2;
+  assign tracker_sched_aw.rows = rows_s2;
+  assign tracker_sched_aw.persistent = seg_s2_q.persistent;
+  assign tracker_sched_aw.burst_last = seg_s2_q.last;
   assign tracker_sched_aw.tracker = wr_alloc_index;
 
   // read tracker allocation, held reads included
-  assign tracker_route_rd_alloc_valid = s2_read;
-  assign tracker_route_rd_alloc.host = s2_host_q;
-  assign tracker_route_rd_alloc.slot = s2_seg_q.rd_slot;
+  assign tracker_route_rd_alloc_valid = read_s2;
+  assign tracker_route_rd_alloc.host = host_s2_q;
+  assign tracker_route_rd_alloc.slot = seg_s2_q.rd_slot;
   assign tracker_route_rd_alloc.tracker = rd_alloc_index;
-  assign tracker_route_rd_alloc.first_beat = s2_seg_q.addr[BLOCK_LSB-1:BEAT_LSB];
-  assign tracker_route_rd_alloc.beats = s2_seg_q.beats;
-  assign tracker_route_rd_alloc.seg_last = s2_seg_q.last;
-  assign tracker_route_rd_alloc.window = s2_seg_q.window;
-  assign tracker_route_rd_alloc.stale = s2_stale;
+  assign tracker_route_rd_alloc.first_beat = seg_s2_q.addr[BLOCK_LSB-1:BEAT_LSB];
+  assign tracker_route_rd_alloc.beats = seg_s2_q.beats;
+  assign tracker_route_rd_alloc.seg_last = seg_s2_q.last;
+  assign tracker_route_rd_alloc.window = seg_s2_q.window;
+  assign tracker_route_rd_alloc.stale = stale_s2;
 
   // flush path in stream order
-  assign tracker_flush_op_valid = s2_close || (s2_valid_q && (s2_seg_q.op == SEG_GRP_WRITE));
-  assign tracker_flush_op.host = s2_host_q;
-  assign tracker_flush_op.op = s2_seg_q.op;
-  assign tracker_flush_op.group = s2_seg_q.group;
-  assign tracker_flush_op.epoch = s2_epoch;
-  assign tracker_flush_op.tag = s2_seg_q.reg_wdata[FLUSH_TAG_W-1:0];
-  assign tracker_flush_op.rd_slot = s2_seg_q.rd_slot;
-  assign tracker_flush_op.reg_offset = s2_seg_q.reg_offset;
-  assign tracker_flush_op.reg_wdata = s2_seg_q.reg_wdata;
-  assign tracker_flush_op.stale = s2_stale;
+  assign tracker_flush_op_valid = close_s2 || (valid_s2_q && (seg_s2_q.op == SEG_GRP_WRITE));
+  assign tracker_flush_op.host = host_s2_q;
+  assign tracker_flush_op.op = seg_s2_q.op;
+  assign tracker_flush_op.group = seg_s2_q.group;
+  assign tracker_flush_op.epoch = epoch_s2;
+  assign tracker_flush_op.tag = seg_s2_q.reg_wdata[FLUSH_TAG_W-1:0];
+  assign tracker_flush_op.rd_slot = seg_s2_q.rd_slot;
+  assign tracker_flush_op.reg_offset = seg_s2_q.reg_offset;
+  assign tracker_flush_op.reg_wdata = seg_s2_q.reg_wdata;
+  assign tracker_flush_op.stale = stale_s2;
 
   // register operations behind the host's writes
-  assign tracker_regs_op_valid = s2_reg;
-  assign tracker_regs_op.host = s2_host_q;
-  assign tracker_regs_op.write = (s2_seg_q.op == SEG_REG_WRITE);
-  assign tracker_regs_op.offset = s2_seg_q.reg_offset;
-  assign tracker_regs_op.wdata = s2_seg_q.reg_wdata;
-  assign tracker_regs_op.rd_slot = s2_seg_q.rd_slot;
-  assign tracker_regs_op.barrier = alloc_seq_q[s2_host_q];
-  assign tracker_regs_op.stale = s2_stale;
+  assign tracker_regs_op_valid = reg_s2;
+  assign tracker_regs_op.host = host_s2_q;
+  assign tracker_regs_op.write = (seg_s2_q.op == SEG_REG_WRITE);
+  assign tracker_regs_op.offset = seg_s2_q.reg_offset;
+  assign tracker_regs_op.wdata = seg_s2_q.reg_wdata;
+  assign tracker_regs_op.rd_slot = seg_s2_q.rd_slot;
+  assign tracker_regs_op.barrier = alloc_seq_q[host_s2_q];
+  assign tracker_regs_op.stale = stale_s2;
 
   // ar port, a clean read in stage 2 first, then one held read
   assign release_ready = held_head_ready & ~sched_tracker_ar_afull;
   assign release_any = (release_ready != '0);
-  assign release_valid = release_any && !(s2_read && !s2_hit_q);
+  assign release_valid = release_any && !(read_s2 && !hit_s2_q);
 
   gdv_rr_arb #(
       .N(NUM_HOSTS)
@@ -291,41 +291,41 @@ module gdv_wr_tracker
     end
   end
 
-  assign tracker_sched_ar_valid = (s2_read && !s2_hit_q) || release_valid;
+  assign tracker_sched_ar_valid = (read_s2 && !hit_s2_q) || release_valid;
 
   always_comb begin
-    if (s2_read && !s2_hit_q) begin
-      tracker_sched_ar.host    = s2_host_q;
-      tracker_sched_ar.addr    = s2_row_addr;
-      tracker_sched_ar.rows    = s2_rows;
+    if (read_s2 && !hit_s2_q) begin
+      tracker_sched_ar.host    = host_s2_q;
+      tracker_sched_ar.addr    = row_addr_s2;
+      tracker_sched_ar.rows    = rows_s2;
       tracker_sched_ar.tracker = rd_alloc_index;
     end else begin
       tracker_sched_ar = release_ar;
     end
   end
 
-  assign held_push_data.ar.host    = s2_host_q;
-  assign held_push_data.ar.addr    = s2_row_addr;
-  assign held_push_data.ar.rows    = s2_rows;
+  assign held_push_data.ar.host    = host_s2_q;
+  assign held_push_data.ar.addr    = row_addr_s2;
+  assign held_push_data.ar.rows    = rows_s2;
   assign held_push_data.ar.tracker = rd_alloc_index;
-  assign held_push_data.barrier    = alloc_seq_q[s2_host_q];
+  assign held_push_data.barrier    = alloc_seq_q[host_s2_q];
 
   // per-host tables
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-    logic s2_mine;
+    logic mine_s2;
 
-    assign s2_mine      = (s2_host_q == HOST_W'(h));
-    assign held_push[h] = s2_read && s2_hit_q && s2_mine;
+    assign mine_s2      = (host_s2_q == HOST_W'(h));
+    assign held_push[h] = read_s2 && hit_s2_q && mine_s2;
 
     gdv_line_table u_line_table (
         .clk         (clk),
         .rst_n       (rst_n),
-        .lookup_index(s1_line_index[h]),
-        .lookup_banks(s1_line_banks[h]),
-        .lookup_hit  (s1_line_hit[h]),
-        .inc_valid   (s2_write && s2_mine),
-        .inc_index   (s2_line_index_q),
-        .inc_banks   (s2_line_banks_q),
+        .lookup_index(line_index_s1[h]),
+        .lookup_banks(line_banks_s1[h]),
+        .lookup_hit  (line_hit_s1[h]),
+        .inc_valid   (write_s2 && mine_s2),
+        .inc_index   (line_index_s2_q),
+        .inc_banks   (line_banks_s2_q),
         .dec_valid   (retire_valid[h]),
         .dec_index   (retire_state[h].line_index),
         .dec_banks   (retire_state[h].line_banks)
@@ -334,12 +334,12 @@ module gdv_wr_tracker
     gdv_epoch_table u_epoch_table (
         .clk        (clk),
         .rst_n      (rst_n),
-        .claim_valid(s1_close[h]),
+        .claim_valid(close_s1[h]),
         .claim_group(ingress_tracker_seg[h].group),
-        .inc_valid  (s2_write && s2_mine && s2_seg_q.persistent),
-        .inc_group  (s2_seg_q.group),
-        .close_valid(s2_close && s2_mine),
-        .close_group(s2_seg_q.group),
+        .inc_valid  (write_s2 && mine_s2 && seg_s2_q.persistent),
+        .inc_group  (seg_s2_q.group),
+        .close_valid(close_s2 && mine_s2),
+        .close_group(seg_s2_q.group),
         .dec_valid  (retire_valid[h] && retire_state[h].persistent),
         .dec_group  (retire_state[h].group),
         .dec_epoch  (retire_state[h].epoch),
@@ -354,7 +354,7 @@ module gdv_wr_tracker
     gdv_held_reads u_held_reads (
         .clk       (clk),
         .rst_n     (rst_n),
-        .claim     (s1_read[h] && s1_line_hit[h]),
+        .claim     (read_s1[h] && line_hit_s1[h]),
         .push      (held_push[h]),
         .push_data (held_push_data),
         .pop       (held_pop[h]),
@@ -371,7 +371,7 @@ module gdv_wr_tracker
         alloc_seq_q[h]  <= '0;
         retire_seq_q[h] <= '0;
       end else begin
-        if (s2_write && s2_mine) begin
+        if (write_s2 && mine_s2) begin
           alloc_seq_q[h] <= alloc_seq_q[h] + 1'b1;
         end
         if (retire_valid[h]) begin
@@ -422,9 +422,9 @@ module gdv_wr_tracker
   ) u_wr_pool (
       .clk        (clk),
       .rst_n      (rst_n),
-      .claim_valid(s1_write),
-      .alloc_valid(s2_write),
-      .alloc_host (s2_host_q),
+      .claim_valid(write_s1),
+      .alloc_valid(write_s2),
+      .alloc_host (host_s2_q),
       .alloc_index(wr_alloc_index),
       .free_valid (retire_valid),
       .free_index (retire_index),
@@ -438,9 +438,9 @@ module gdv_wr_tracker
   ) u_rd_pool (
       .clk        (clk),
       .rst_n      (rst_n),
-      .claim_valid(s1_read),
-      .alloc_valid(s2_read),
-      .alloc_host (s2_host_q),
+      .claim_valid(read_s1),
+      .alloc_valid(read_s2),
+      .alloc_host (host_s2_q),
       .alloc_index(rd_alloc_index),
       .free_valid (route_tracker_rd_free_valid),
       .free_index (route_tracker_rd_free_tracker),
@@ -453,10 +453,10 @@ module gdv_wr_tracker
   ) u_wr_order (
       .clk         (clk),
       .rst_n       (rst_n),
-      .alloc_valid (s2_write),
-      .alloc_host  (s2_host_q),
+      .alloc_valid (write_s2),
+      .alloc_host  (host_s2_q),
       .alloc_index (wr_alloc_index),
-      .alloc_state (s2_state),
+      .alloc_state (state_s2),
       .drop_valid  (sched_tracker_drop_valid),
       .drop_index  (sched_tracker_drop_tracker),
       .b_valid     (route_tracker_b_valid),

@@ -18,9 +18,9 @@ module gdv_wr_tracker_chk
     input logic      [NUM_HOSTS-1:0]               held_push,
     input logic      [NUM_HOSTS-1:0]               held_pop,
     input logic      [NUM_HOSTS-1:0]               held_head_ready,
-    input logic                                    s2_read,
-    input logic                                    s2_hit_q,
-    input logic                                    s2_close,
+    input logic                                    read_s2,
+    input logic                                    hit_s2_q,
+    input logic                                    close_s2,
     input logic      [NUM_HOSTS-1:0][WR_SEQ_W-1:0] alloc_seq_q,
     input logic      [NUM_HOSTS-1:0][WR_SEQ_W-1:0] retire_seq_q,
     input logic      [NUM_HOSTS-1:0][NUM_GROUPS-1:0] epoch_full
@@ -51,7 +51,7 @@ module gdv_wr_tracker_chk
 
     // held reads leave only once released
     assert property (@(posedge clk) disable iff (!rst_n) held_pop[h] |-> held_head_ready[h]);
-    assert property (@(posedge clk) disable iff (!rst_n) held_push[h] |-> s2_read && s2_hit_q);
+    assert property (@(posedge clk) disable iff (!rst_n) held_push[h] |-> read_s2 && hit_s2_q);
 
     // retire never runs ahead of allocation, nor trails it by more than the cap
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -77,14 +77,14 @@ module gdv_wr_tracker_chk
 
   // one ar push a cycle, a clean stage-2 read first
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(held_pop));
-  assert property (@(posedge clk) disable iff (!rst_n) (s2_read && !s2_hit_q) |-> (held_pop == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) (read_s2 && !hit_s2_q) |-> (held_pop == '0));
   assert property (@(posedge clk) disable iff (!rst_n)
-    (held_pop != '0) || (s2_read && !s2_hit_q) |-> tracker_sched_ar_valid);
+    (held_pop != '0) || (read_s2 && !hit_s2_q) |-> tracker_sched_ar_valid);
 
   // flush path ops in stream order, never alongside a register op
   assert property (@(posedge clk) disable iff (!rst_n) !(tracker_flush_op_valid && tracker_regs_op_valid));
   assert property (@(posedge clk) disable iff (!rst_n)
-    s2_close |-> tracker_flush_op_valid && (tracker_flush_op.op inside {SEG_FLUSH, SEG_SYNC}));
+    close_s2 |-> tracker_flush_op_valid && (tracker_flush_op.op inside {SEG_FLUSH, SEG_SYNC}));
 
 endmodule
 

@@ -33,16 +33,16 @@ module gdv_wr_tracker_prop
     input logic [NUM_HOSTS-1:0][NUM_GROUPS-1:0] tracker_flush_grp_err_set,
     input logic [NUM_HOSTS-1:0][NUM_GROUPS-1:0] flush_tracker_epoch_free,
     input logic [NUM_HOSTS-1:0][WR_SEQ_W-1:0] tracker_regs_retire_seq,
-    input logic s2_valid_q,
-    input logic [HOST_W-1:0] s2_host_q,
-    input seg_t s2_seg_q,
+    input logic valid_s2_q,
+    input logic [HOST_W-1:0] host_s2_q,
+    input seg_t seg_s2_q,
     input logic [NUM_HOSTS-1:0] retire_drop,
     input logic [NUM_HOSTS-1:0][WR_TRK_W-1:0] retire_index,
     input wr_state_t [NUM_HOSTS-1:0] retire_state,
     input logic [NUM_HOSTS-1:0] sched_tracker_ar_afull,
     input logic tracker_regs_op_valid,
     input reg_op_t tracker_regs_op,
-    input logic s2_hit_q,
+    input logic hit_s2_q,
     input logic [NUM_HOSTS-1:0][WR_SEQ_W-1:0] alloc_seq_q
 );
 
@@ -268,7 +268,7 @@ module gdv_wr_tracker_prop
   ar_seg_t read_ar;
 
   assign read_alloc = accept_valid_q && (accept_seg_q.op == SEG_READ);
-  assign read_clean = read_alloc && !s2_hit_q;
+  assign read_clean = read_alloc && !hit_s2_q;
   assign read_release = tracker_sched_ar_valid && !read_clean;
   assign read_ar.host = accept_host_q;
   assign read_ar.addr = {accept_seg_q.addr[MEM_ADDR_W-1:ROW_LSB], ROW_LSB'(0)};
@@ -289,7 +289,7 @@ module gdv_wr_tracker_prop
       if (read_release) begin
         read_wait_q[tracker_sched_ar.tracker] <= 1'b0;
       end
-      if (read_alloc && s2_hit_q) begin
+      if (read_alloc && hit_s2_q) begin
         read_wait_q[read_ar.tracker]  <= 1'b1;
         read_ar_q[read_ar.tracker]    <= read_ar;
         read_ahead_q[read_ar.tracker] <= count_q[accept_host_q] - FIFO_COUNT_W'(pop[accept_host_q]);
@@ -314,7 +314,7 @@ module gdv_wr_tracker_prop
     logic [HELD_READ_DEPTH-1:0][RD_TRK_W-1:0] held_d;
     logic [HELD_COUNT_W-1:0] held_count_d;
 
-    assign held_push = read_alloc && s2_hit_q && (accept_host_q == HOST_W'(h));
+    assign held_push = read_alloc && hit_s2_q && (accept_host_q == HOST_W'(h));
     assign held_pop  = read_release && (tracker_sched_ar.host == HOST_W'(h));
 
     always_comb begin
@@ -390,7 +390,7 @@ module gdv_wr_tracker_prop
                && (g_host[h].u_held_reads.wr_ptr_q
                    == g_host[h].u_held_reads.rd_ptr_q + $bits(held_slot)'(held_count_q[h]))
                && (g_host[h].u_held_reads.count_ahead_q
-                   == held_count_q[h] + HELD_COUNT_W'(read_alloc && s2_hit_q && (accept_host_q == HOST_W'(h)))))
+                   == held_count_q[h] + HELD_COUNT_W'(read_alloc && hit_s2_q && (accept_host_q == HOST_W'(h)))))
   end
 
   // a waiting read is held by exactly one host queue
@@ -843,7 +843,7 @@ module gdv_wr_tracker_prop
   `GDV_PROVE(inv_marks_live, (u_wr_order.mark_q & ~live) == '0)
   `GDV_PROVE(
       inv_stage,
-      (s2_valid_q == accept_valid_q) && (!accept_valid_q || ((s2_host_q == accept_host_q) && (s2_seg_q == accept_seg_q))))
+      (valid_s2_q == accept_valid_q) && (!accept_valid_q || ((host_s2_q == accept_host_q) && (seg_s2_q == accept_seg_q))))
 
 endmodule
 

@@ -30,7 +30,6 @@ module tb_gdv_mem_sched;
   // dut ports
   logic                                        clk;
   logic                                        rst_n;
-  logic    [  NUM_HOSTS-1:0]                   host_link_up;
   logic    [  NUM_HOSTS-1:0]                   ingress_sched_row_valid;
   wrow_t   [  NUM_HOSTS-1:0]                   ingress_sched_row;
   logic    [  NUM_HOSTS-1:0]                   sched_ingress_row_ready;
@@ -68,7 +67,6 @@ module tb_gdv_mem_sched;
   gdv_mem_sched u_dut (
       .clk                       (clk),
       .rst_n                     (rst_n),
-      .host_link_up              (host_link_up),
       .ingress_sched_row_valid   (ingress_sched_row_valid),
       .ingress_sched_row         (ingress_sched_row),
       .sched_ingress_row_ready   (sched_ingress_row_ready),
@@ -887,7 +885,6 @@ module tb_gdv_mem_sched;
     rd_tracker_next = 0;
     push_start      = 0;
     clear_counts();
-    host_link_up    = '1;
 
     // reset needs an edge, as the flops may start in any state
     rst_n = 1'b1;

@@ -582,8 +582,8 @@ module tb_gdv_wr_tracker;
         if (b_err && writes[id].persistent) begin
           grp_err_b_part[h][writes[id].group] = 1;
         end
-        if (u_dut.s2_write && (int'(u_dut.s2_host_q) == h) && overlap(
-                writes[id].addr, writes[id].beats, u_dut.s2_seg_q.addr, int'(u_dut.s2_seg_q.beats)
+        if (u_dut.write_s2 && (int'(u_dut.host_s2_q) == h) && overlap(
+                writes[id].addr, writes[id].beats, u_dut.seg_s2_q.addr, int'(u_dut.seg_s2_q.beats)
             )) begin
           same_cycle_merges++;
         end
