@@ -47,6 +47,33 @@ module tb_gdv_wr_tracker;
     int   flush_no;
   } op_t;
 
+  typedef enum int {
+    CMD_SET,
+    CMD_HOLD,
+    CMD_NEW_BASE,
+    CMD_WRITE,
+    CMD_READ,
+    CMD_FLUSH,
+    CMD_SYNC,
+    CMD_REG_WRITE,
+    CMD_REPEAT,
+    CMD_END,
+    CMD_WAIT,
+    CMD_WAIT_RETIRED,
+    CMD_FINISH,
+    CMD_EXPECT_WAITING,
+    CMD_EXPECT_WRITE_TRACKERS,
+    CMD_EXPECT_READ_TRACKERS,
+    CMD_EXPECT_WRITE_POOL_FULL,
+    CMD_EXPECT_MERGES
+  } command_e;
+
+  typedef struct {
+    command_e kind;
+    int       arg[6];
+    string    where;
+  } command_t;
+
   // dut ports
   logic                                                          clk;
   logic                                                          rst_n;
@@ -141,6 +168,9 @@ module tb_gdv_wr_tracker;
   int                                     held_total;
   int                                     held_max;
   bit                                     check_enable;
+  string                                  case_dir;
+  logic   [MEM_ADDR_W-1:0]                base_high;
+  int                                     base_offset;
 
   task automatic fail(input string message);
     if (errors == 0) begin
@@ -892,26 +922,332 @@ module tb_gdv_wr_tracker;
     directed            = 0;
   endtask
 
-  // directed cases
+  // case files
+  function automatic string command_syntax(input command_e kind);
+    case (kind)
+      CMD_SET:                     return "set k n";
+      CMD_HOLD:                    return "hold a n";
+      CMD_NEW_BASE:                return "new_base n";
+      CMD_WRITE:                   return "write h b n n g n";
+      CMD_READ:                    return "read h b n n";
+      CMD_FLUSH:                   return "flush h g";
+      CMD_SYNC:                    return "sync h g";
+      CMD_REG_WRITE:               return "reg_write h";
+      CMD_REPEAT:                  return "repeat n";
+      CMD_END:                     return "end";
+      CMD_WAIT:                    return "wait n";
+      CMD_WAIT_RETIRED:            return "wait_retired h";
+      CMD_FINISH:                  return "finish";
+      CMD_EXPECT_WAITING:          return "expect waiting h n";
+      CMD_EXPECT_WRITE_TRACKERS:   return "expect write_trackers h c";
+      CMD_EXPECT_READ_TRACKERS:    return "expect read_trackers h c";
+      CMD_EXPECT_WRITE_POOL_FULL:  return "expect write_pool_full";
+      default:                     return "expect merges";
+    endcase
+  endfunction
 
-  task automatic phase_back_to_back();
-    logic [MEM_ADDR_W-1:0] x;
-    default_knobs();
-    gap_percent = 0;
-    err_percent = 10;
-    for (int n = 0; n < 400; n++) begin
-      x = pick_addr($urandom_range(1), 0);
-      stimulus[0].push_back(make_mem(SEG_WRITE, x, 7, 0, 1));
-      stimulus[0].push_back(make_mem(SEG_READ, x, 1, 0, 1));
-      stimulus[0].push_back(make_mem(SEG_WRITE, x, 7, 0, 1));
-      stimulus[0].push_back(make_mem(SEG_WRITE, x, 3, 0, 1));
-      stimulus[0].push_back(make_mem(SEG_READ, x | MEM_ADDR_W'(64), 0, 0, 1));
+  // words of a line up to its comment
+  function automatic void split_words(input string text, ref string words[$]);
+    int first;
+    words.delete();
+    first = -1;
+    for (int i = 0; i <= text.len(); i++) begin
+      byte c;
+      bit  comment;
+      c       = (i < text.len()) ? text.getc(i) : 8'h0a;
+      comment = c == "#";
+      if (comment || (c == " ") || (c == "\t") || (c == "\n") || (c == "\r")) begin
+        if (first >= 0) begin
+          words.push_back(text.substr(first, i - 1));
+        end
+        first = -1;
+      end else if (first < 0) begin
+        first = i;
+      end
+      if (comment) begin
+        break;
+      end
     end
-    finish_phase("back-to-back W,R and W,W");
-    if (same_cycle_merges == 0) begin
-      fail("no retire met a stage-2 write on its own lines");
+  endfunction
+
+  function automatic bit parse_number(input string text, output int value);
+    value = 0;
+    if ((text.len() == 0) || (text.len() > 9)) begin
+      return 1'b0;
+    end
+    for (int i = 0; i < text.len(); i++) begin
+      if ((text.getc(i) < "0") || (text.getc(i) > "9")) begin
+        return 1'b0;
+      end
+    end
+    value = text.atoi();
+    return 1'b1;
+  endfunction
+
+  // a star block is drawn at random for each segment
+  function automatic bit parse_argument(input string form, input string text, output int value);
+    value = 0;
+    case (form)
+      "a": begin
+        if (text == "all") begin
+          value = -1;
+          return 1'b1;
+        end
+        return parse_number(text, value) && (value < NUM_HOSTS);
+      end
+      "h": return parse_number(text, value) && (value < NUM_HOSTS);
+      "g": return parse_number(text, value) && (value < NUM_GROUPS);
+      "n": return parse_number(text, value);
+      "b": begin
+        if (text == "*") begin
+          value = -1;
+          return 1'b1;
+        end
+        return parse_number(text, value);
+      end
+      "c": begin
+        if (text == "cap") begin
+          value = -1;
+          return 1'b1;
+        end
+        return parse_number(text, value);
+      end
+      "k": begin
+        case (text)
+          "gap":      value = 0;
+          "err":      value = 1;
+          "aw_issue": value = 2;
+          "ar_issue": value = 3;
+          "rd_free":  value = 4;
+          default:    return 1'b0;
+        endcase
+        return 1'b1;
+      end
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic bit parse_line(input string text, input string where, ref command_t script[$]);
+    string    words[$];
+    command_e kind;
+    split_words(text, words);
+    if (words.size() == 0) begin
+      return 1'b1;
+    end
+    kind = kind.first();
+    repeat (kind.num()) begin
+      string    form[$];
+      command_t command;
+      bit       match;
+      int       slot;
+      split_words(command_syntax(kind), form);
+      command.kind  = kind;
+      command.where = where;
+      command.arg   = '{default: 0};
+      match         = words.size() == form.size();
+      slot          = 0;
+      for (int i = 0; match && (i < words.size()); i++) begin
+        if (form[i].len() > 1) begin
+          match = words[i] == form[i];
+        end else begin
+          match = parse_argument(form[i], words[i], command.arg[slot]);
+          slot++;
+        end
+      end
+      if (match) begin
+        script.push_back(command);
+        return 1'b1;
+      end
+      kind = kind.next();
+    end
+    return 1'b0;
+  endfunction
+
+  // a repeat block holds no other repeat
+  task automatic load_case(input string name, ref command_t script[$], output bit ok);
+    string path;
+    string text;
+    int    fd;
+    int    line;
+    bit    stated;
+    bit    open_loop;
+    ok = 1'b1;
+    script.delete();
+    path = {case_dir, "/", name, ".case"};
+    fd   = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("case file %s not found", path));
+      ok = 1'b0;
+      return;
+    end
+    line      = 0;
+    stated    = 1'b0;
+    open_loop = 1'b0;
+    while ($fgets(text, fd) > 0) begin
+      int count;
+      line++;
+      if (text.getc(text.len() - 1) == "\n") begin
+        text = text.substr(0, text.len() - 2);
+      end
+      count = script.size();
+      if (!parse_line(text, $sformatf("%s:%0d", path, line), script)) begin
+        fail($sformatf("%s:%0d: cannot parse '%s'", path, line, text));
+        ok = 1'b0;
+      end else if (script.size() > count) begin
+        if ((script[$].kind == CMD_REPEAT && open_loop) || (script[$].kind == CMD_END && !open_loop)) begin
+          fail($sformatf("%s:%0d: unbalanced repeat", path, line));
+          ok = 1'b0;
+        end
+        if (script[$].kind inside {CMD_REPEAT, CMD_END}) begin
+          open_loop = script[$].kind == CMD_REPEAT;
+        end
+        if (script[$].kind >= CMD_FINISH) begin
+          stated = 1'b1;
+        end
+      end
+    end
+    $fclose(fd);
+    if (open_loop) begin
+      fail($sformatf("%s: repeat without end", path));
+      ok = 1'b0;
+    end
+    if (!stated) begin
+      fail($sformatf("%s states no expected outcome", path));
+      ok = 1'b0;
     end
   endtask
+
+  function automatic logic [MEM_ADDR_W-1:0] case_addr(input int block, input int beat);
+    if (block < 0) begin
+      return base_high | MEM_ADDR_W'($urandom_range(7) << BLOCK_LSB) | MEM_ADDR_W'(beat << BEAT_LSB);
+    end
+    return base_high | (MEM_ADDR_W'(block + base_offset) << BLOCK_LSB) | MEM_ADDR_W'(beat << BEAT_LSB);
+  endfunction
+
+  // a segment line only queues the segment for its host, and the always block presents it
+  task automatic run_case(input string name);
+    command_t script[$];
+    bit       ok;
+    int       loop_start;
+    int       loop_left;
+    int       merges;
+    load_case(name, script, ok);
+    if (!ok) begin
+      return;
+    end
+    default_knobs();
+    base_high   = pick_addr(0, 0);
+    base_offset = 0;
+    merges      = same_cycle_merges;
+    loop_start  = 0;
+    loop_left   = 0;
+    for (int pc = 0; pc < script.size(); pc++) begin
+      command_t command;
+      int       arg[6];
+      int       h;
+      command = script[pc];
+      arg     = command.arg;
+      h       = arg[0];
+      case (command.kind)
+        CMD_SET: begin
+          case (arg[0])
+            0:       gap_percent = arg[1];
+            1:       err_percent = arg[1];
+            2:       aw_issue_percent = arg[1];
+            3:       ar_issue_percent = arg[1];
+            default: rd_free_percent = arg[1];
+          endcase
+        end
+        CMD_HOLD: begin
+          for (int i = 0; i < NUM_HOSTS; i++) begin
+            if ((h < 0) || (h == i)) begin
+              b_hold[i] = arg[1] != 0;
+            end
+          end
+        end
+        CMD_NEW_BASE: begin
+          base_high   = pick_addr(0, 0);
+          base_offset = $urandom_range((arg[0] > 0) ? arg[0] - 1 : 0);
+        end
+        CMD_WRITE: begin
+          stimulus[h].push_back(make_mem(SEG_WRITE, case_addr(arg[1], arg[2]), arg[3], arg[4], arg[5] != 0));
+        end
+        CMD_READ:      stimulus[h].push_back(make_mem(SEG_READ, case_addr(arg[1], arg[2]), arg[3], 0, 1'b1));
+        CMD_FLUSH:     stimulus[h].push_back(make_ctrl(SEG_FLUSH, arg[1]));
+        CMD_SYNC:      stimulus[h].push_back(make_ctrl(SEG_SYNC, arg[1]));
+        CMD_REG_WRITE: stimulus[h].push_back(make_ctrl(SEG_REG_WRITE, 0));
+        CMD_REPEAT: begin
+          loop_start = pc;
+          loop_left  = arg[0];
+          if (loop_left == 0) begin
+            while (script[pc].kind != CMD_END) begin
+              pc++;
+            end
+          end
+        end
+        CMD_END: begin
+          loop_left--;
+          if (loop_left > 0) begin
+            pc = loop_start;
+          end
+        end
+        CMD_WAIT: repeat (arg[0]) @(posedge clk);
+        CMD_WAIT_RETIRED: begin
+          longint start;
+          start = cycle;
+          while ((stimulus[h].size() != 0) || (outstanding[h].size() != 0)) begin
+            @(posedge clk);
+            if (cycle - start > longint'(PHASE_LIMIT) * 8) begin
+              $display("TEST FAILED: %s hung (watchdog)", command.where);
+              $fatal(1);
+            end
+          end
+        end
+        CMD_FINISH: finish_phase(command.where);
+        CMD_EXPECT_WAITING: begin
+          if (stimulus[h].size() != arg[1]) begin
+            fail($sformatf("%s: %0d segments of host %0d waiting, expected %0d", command.where,
+                           stimulus[h].size(), h, arg[1]));
+          end
+        end
+        CMD_EXPECT_WRITE_TRACKERS: begin
+          if (int'(u_dut.u_wr_pool.host_count_q[h]) != ((arg[1] < 0) ? WR_CAP : arg[1])) begin
+            fail($sformatf("%s: host %0d holds %0d write trackers", command.where, h,
+                           u_dut.u_wr_pool.host_count_q[h]));
+          end
+        end
+        CMD_EXPECT_READ_TRACKERS: begin
+          if (int'(u_dut.u_rd_pool.host_count_q[h]) != ((arg[1] < 0) ? RD_CAP : arg[1])) begin
+            fail($sformatf("%s: host %0d holds %0d read trackers", command.where, h,
+                           u_dut.u_rd_pool.host_count_q[h]));
+          end
+        end
+        CMD_EXPECT_WRITE_POOL_FULL: begin
+          int total;
+          total = 0;
+          for (int i = 0; i < NUM_HOSTS; i++) begin
+            int count;
+            count = int'(u_dut.u_wr_pool.host_count_q[i]);
+            total += count;
+            if (count > WR_CAP) fail($sformatf("%s: host %0d over its cap", command.where, i));
+            if (count < WR_RESERVE) fail($sformatf("%s: host %0d below its reserve", command.where, i));
+          end
+          if (total != NUM_WR_TRACKERS) begin
+            fail($sformatf("%s: %0d write trackers in use with every host blocked", command.where, total));
+          end
+          $display("reserve and cap: %0d %0d trackers on hosts 0 and 1", u_dut.u_wr_pool.host_count_q[0],
+                   NUM_HOSTS > 1 ? u_dut.u_wr_pool.host_count_q[1] : 0);
+        end
+        default: begin
+          if (same_cycle_merges == merges) begin
+            fail($sformatf("%s: no retire met a stage-2 write on its own lines", command.where));
+          end
+        end
+      endcase
+    end
+  endtask
+
+  // directed cases
 
   task automatic phase_flush_and_barrier();
     logic [MEM_ADDR_W-1:0] x;
@@ -929,165 +1265,6 @@ module tb_gdv_wr_tracker;
       end
     end
     finish_phase("FLUSH,W and W,REG_WRITE");
-  endtask
-
-  // four flushes pending, then a fifth flush or a write of the group right behind the fourth
-  task automatic phase_fifth_flush();
-    int h_write;
-    default_knobs();
-    gap_percent     = 0;
-    err_percent     = 0;
-    h_write         = NUM_HOSTS - 1;
-    b_hold[0]       = 1;
-    b_hold[h_write] = 1;
-    for (int n = 0; n < NUM_EPOCHS; n++) begin
-      stimulus[0].push_back(make_mem(SEG_WRITE, pick_addr(n, 0), 7, 1, 1));
-      stimulus[0].push_back(make_ctrl(SEG_FLUSH, 1));
-      stimulus[h_write].push_back(make_mem(SEG_WRITE, pick_addr(n, 0), 7, 1, 1));
-      stimulus[h_write].push_back(make_ctrl(n % 2 != 0 ? SEG_SYNC : SEG_FLUSH, 1));
-    end
-    stimulus[0].push_back(make_ctrl(SEG_FLUSH, 1));
-    stimulus[h_write].push_back(make_mem(SEG_WRITE, pick_addr(5, 0), 7, 1, 1));
-    stimulus[h_write].push_back(make_mem(SEG_WRITE, pick_addr(6, 0), 7, 0, 1));
-    repeat (100) @(posedge clk);
-    if (stimulus[0].size() != 1 || stimulus[h_write].size() != 2) begin
-      fail("fifth flush or write of a full group passed");
-    end
-    b_hold = '0;
-    finish_phase("fifth flush and write behind four pending");
-  endtask
-
-  // held reads fill the queue, then two back to back reads meet the full queue
-  task automatic phase_held_full();
-    logic [MEM_ADDR_W-1:0] x;
-    default_knobs();
-    gap_percent = 0;
-    err_percent = 0;
-    b_hold[0]   = 1;
-    x           = pick_addr(0, 0);
-    stimulus[0].push_back(make_mem(SEG_WRITE, x, 7, 0, 1));
-    for (int n = 0; n < HELD_READ_DEPTH + 2; n++) begin
-      stimulus[0].push_back(make_mem(SEG_READ, x, 7, 0, 1));
-    end
-    repeat (60) @(posedge clk);
-    if (stimulus[0].size() != 2) begin
-      fail($sformatf(
-           "held-read queue: %0d segments left, expected the one read blocked", stimulus[0].size()
-           ));
-    end
-    b_hold = '0;
-    finish_phase("held-read queue full");
-
-    // a held read never stops later writes
-    b_hold[0] = 1;
-    stimulus[0].push_back(make_mem(SEG_WRITE, x, 7, 0, 1));
-    stimulus[0].push_back(make_mem(SEG_READ, x, 7, 0, 1));
-    for (int n = 0; n < 20 && n < WR_CAP - 2; n++) begin
-      stimulus[0].push_back(make_mem(SEG_WRITE, pick_addr(2, 0), 7, 0, 1));
-    end
-    repeat (60) @(posedge clk);
-    if (stimulus[0].size() != 0) begin
-      fail("writes stalled behind a held read");
-    end
-    b_hold = '0;
-    finish_phase("writes pass a held read");
-  endtask
-
-  // a held read waits behind a full ar queue while more than half the sequence range retires
-  task automatic phase_barrier_wrap();
-    logic [MEM_ADDR_W-1:0] x;
-    default_knobs();
-    gap_percent      = 0;
-    err_percent      = 0;
-    ar_issue_percent = 0;
-    x                = pick_addr(0, 0);
-    for (int n = 0; n < AR_DEPTH - 2 && n < RD_CAP - 2; n++) begin
-      stimulus[0].push_back(make_mem(SEG_READ, pick_addr(2, 0), 7, 0, 1));
-    end
-    stimulus[0].push_back(make_mem(SEG_WRITE, x, 7, 0, 1));
-    stimulus[0].push_back(make_mem(SEG_READ, x, 7, 0, 1));
-    stimulus[0].push_back(make_mem(SEG_READ, pick_addr(3, 0), 7, 0, 1));
-    for (int n = 0; n < (1 << (WR_SEQ_W - 1)) + 40; n++) begin
-      stimulus[0].push_back(make_mem(SEG_WRITE, pick_addr(4 + n % 4, 0), 7, 0, 0));
-    end
-    while (stimulus[0].size() != 0 || outstanding[0].size() != 0) begin
-      @(posedge clk);
-      if (cycle > longint'(PHASE_LIMIT) * 8) begin
-        $display("TEST FAILED: sequence wrap phase hung (watchdog)");
-        $fatal(1);
-      end
-    end
-    ar_issue_percent = 100;
-    finish_phase("held read across a sequence wrap");
-  endtask
-
-  // the held read owns its tracker, so later reads of the host take the rest and wait
-  task automatic phase_read_trackers();
-    logic [MEM_ADDR_W-1:0] x;
-    default_knobs();
-    gap_percent     = 0;
-    err_percent     = 0;
-    rd_free_percent = 100;
-    b_hold[1]       = 1;
-    x               = pick_addr(0, 0);
-    stimulus[1].push_back(make_mem(SEG_WRITE, x, 7, 0, 1));
-    stimulus[1].push_back(make_mem(SEG_READ, x, 7, 0, 1));
-    for (int n = 0; n < RD_CAP + 8; n++) begin
-      stimulus[1].push_back(make_mem(SEG_READ, pick_addr(3, 0), 7, 0, 1));
-    end
-    repeat (400) @(posedge clk);
-    if (u_dut.u_rd_pool.host_count_q[1] != RD_CAP) begin
-      fail($sformatf(
-           "read trackers of host 1: %0d, expected the cap", u_dut.u_rd_pool.host_count_q[1]));
-    end
-    b_hold = '0;
-    finish_phase("read trackers exhausted behind a held read");
-  endtask
-
-  // host 0 has no b, so it stops at its cap and the others keep their reserve
-  task automatic phase_reserve_cap();
-    default_knobs();
-    gap_percent      = 0;
-    aw_issue_percent = 100;
-    b_hold           = '1;
-    for (int n = 0; n < WR_CAP + 40; n++) begin
-      stimulus[0].push_back(make_mem(SEG_WRITE, pick_addr($urandom_range(7), 0), 7, 0, 0));
-    end
-    repeat (600) @(posedge clk);
-    if (u_dut.u_wr_pool.host_count_q[0] != WR_CAP) begin
-      fail($sformatf(
-           "host 0 holds %0d write trackers, expected its cap", u_dut.u_wr_pool.host_count_q[0]));
-    end
-
-    // the other hosts' b also held, so every host must stop at its share
-    for (int h = 1; h < NUM_HOSTS; h++) begin
-      for (int n = 0; n < WR_CAP + 40; n++) begin
-        stimulus[h].push_back(make_mem(SEG_WRITE, pick_addr($urandom_range(7), 0), 7, 0, 0));
-      end
-    end
-    repeat (3000) @(posedge clk);
-    begin
-      int total;
-      total = 0;
-      for (int h = 0; h < NUM_HOSTS; h++) begin
-        int count;
-        count = int'(u_dut.u_wr_pool.host_count_q[h]);
-        total += count;
-        if (count > WR_CAP) fail($sformatf("host %0d over its cap", h));
-        if (count < WR_RESERVE) fail($sformatf("host %0d below its reserve", h));
-      end
-      if (total != NUM_WR_TRACKERS) begin
-        fail($sformatf("%0d write trackers in use with every host blocked", total));
-      end
-      $display("reserve and cap: %0d %0d trackers on hosts 0 and 1",
-               u_dut.u_wr_pool.host_count_q[0],
-               NUM_HOSTS > 1 ? u_dut.u_wr_pool.host_count_q[1] : 0);
-    end
-    b_hold = '1;
-    b_hold[0] = 0;
-    repeat (200) @(posedge clk);
-    b_hold = '0;
-    finish_phase("reserve and cap");
   endtask
 
   // writes still in the aw queue at link-down are dropped, then a new write's b follows
@@ -1221,6 +1398,9 @@ module tb_gdv_wr_tracker;
     end
     void'($urandom(seed));
     $display("seed %0d", seed);
+    if (!$value$plusargs("cases=%s", case_dir)) begin
+      case_dir = "dv/tests/cases";
+    end
 
     errors            = 0;
     cycle             = 0;
@@ -1260,13 +1440,13 @@ module tb_gdv_wr_tracker;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    phase_back_to_back();
+    run_case("tracker_read_behind_stage2_write");
     phase_flush_and_barrier();
-    phase_fifth_flush();
-    phase_held_full();
-    phase_read_trackers();
-    phase_barrier_wrap();
-    phase_reserve_cap();
+    run_case("tracker_fifth_flush_waits");
+    run_case("tracker_held_read_queue_full");
+    run_case("tracker_read_cap_behind_held_read");
+    run_case("tracker_held_read_across_sequence_wrap");
+    run_case("tracker_write_reserve_and_cap");
     phase_link_down();
     phase_drop_beside_b();
     phase_random();
