@@ -18,6 +18,7 @@ module gdv_wr_tracker_chk
     input logic      [NUM_HOSTS-1:0]               held_push,
     input logic      [NUM_HOSTS-1:0]               held_pop,
     input logic      [NUM_HOSTS-1:0]               held_head_ready,
+    input logic      [NUM_HOSTS-1:0]               release_ready,
     input logic                                    read_s2,
     input logic                                    hit_s2_q,
     input logic                                    close_s2,
@@ -80,6 +81,21 @@ module gdv_wr_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) (read_s2 && !hit_s2_q) |-> (held_pop == '0));
   assert property (@(posedge clk) disable iff (!rst_n)
     (held_pop != '0) || (read_s2 && !hit_s2_q) |-> tracker_sched_ar_valid);
+
+  // a ready held read keeps reads out of stage 2, so at two hosts it leaves by its third cycle
+  assert property (@(posedge clk) disable iff (!rst_n) (release_ready != '0) |=> !read_s2);
+
+  if (NUM_HOSTS == 2) begin : g_two_hosts
+    for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+      assert property (@(posedge clk) disable iff (!rst_n)
+        release_ready[h] && !held_pop[h] ##1 release_ready[h] && !held_pop[h]
+        |=> !release_ready[h] || held_pop[h]);
+    end
+  end
+
+  // a stage-2 read takes a tracker already on the free list, never one whose free is still being written
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_s2 |-> (u_rd_pool.free_count_q > $countones(u_rd_pool.push_valid_q)));
 
   // flush path ops in stream order, never alongside a register op
   assert property (@(posedge clk) disable iff (!rst_n) !(tracker_flush_op_valid && tracker_regs_op_valid));

@@ -4,7 +4,8 @@ module gdv_wr_tracker_prop
   import gdv_pkg::*;
   import gdv_tracker_pkg::*;
 #(
-    parameter int unsigned READ_BOUND = 3
+    // a due read trails at most a clean stage-2 read and each other host once
+    parameter int unsigned READ_BOUND = NUM_HOSTS + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -256,10 +257,17 @@ module gdv_wr_tracker_prop
     return SEG_ROW_W'((last >> (ROW_LSB - BEAT_LSB)) - (first >> (ROW_LSB - BEAT_LSB)));
   endfunction
 
-  logic [NUM_RD_TRACKERS-1:0] read_wait_q;
-  ar_seg_t [NUM_RD_TRACKERS-1:0] read_ar_q;
-  logic [NUM_RD_TRACKERS-1:0][FIFO_COUNT_W-1:0] read_ahead_q;
-  logic [NUM_HOSTS-1:0][HELD_READ_DEPTH-1:0][RD_TRK_W-1:0] held_q;
+  typedef struct packed {
+    ar_seg_t                 ar;
+    logic [FIFO_COUNT_W-1:0] ahead;
+  } shadow_read_t;
+
+  localparam int unsigned HELD_PTR_W = $clog2(HELD_READ_DEPTH);
+
+  // held reads of each host in a ring, each with the writes of its host still ahead of it
+  shadow_read_t [NUM_HOSTS-1:0][HELD_READ_DEPTH-1:0] held_q;
+  logic [NUM_HOSTS-1:0][HELD_READ_DEPTH-1:0] held_valid_q;
+  logic [NUM_HOSTS-1:0][HELD_PTR_W-1:0] held_head_q;
   logic [NUM_HOSTS-1:0][HELD_COUNT_W-1:0] held_count_q;
   logic [NUM_HOSTS-1:0][READ_WAIT_W-1:0] release_wait_q;
   logic read_alloc;
@@ -275,28 +283,6 @@ module gdv_wr_tracker_prop
   assign read_ar.rows = row_span(accept_seg_q);
   assign read_ar.tracker = tracker_route_rd_alloc.tracker;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_wait_q  <= '0;
-      read_ar_q    <= '0;
-      read_ahead_q <= '0;
-    end else begin
-      for (int unsigned t = 0; t < NUM_RD_TRACKERS; t++) begin
-        if (read_wait_q[t] && pop[read_ar_q[t].host] && (read_ahead_q[t] != '0)) begin
-          read_ahead_q[t] <= read_ahead_q[t] - 1'b1;
-        end
-      end
-      if (read_release) begin
-        read_wait_q[tracker_sched_ar.tracker] <= 1'b0;
-      end
-      if (read_alloc && hit_s2_q) begin
-        read_wait_q[read_ar.tracker]  <= 1'b1;
-        read_ar_q[read_ar.tracker]    <= read_ar;
-        read_ahead_q[read_ar.tracker] <= count_q[accept_host_q] - FIFO_COUNT_W'(pop[accept_host_q]);
-      end
-    end
-  end
-
   `GDV_PROVE(read_alloc_from_stage,
              (tracker_route_rd_alloc_valid == read_alloc)
              && (!read_alloc || ((tracker_route_rd_alloc.host == accept_host_q)
@@ -311,39 +297,40 @@ module gdv_wr_tracker_prop
     logic held_push;
     logic held_pop;
     logic release_due;
-    logic [HELD_READ_DEPTH-1:0][RD_TRK_W-1:0] held_d;
-    logic [HELD_COUNT_W-1:0] held_count_d;
+    logic [HELD_PTR_W-1:0] held_tail;
+    shadow_read_t held_head;
 
     assign held_push = read_alloc && hit_s2_q && (accept_host_q == HOST_W'(h));
-    assign held_pop  = read_release && (tracker_sched_ar.host == HOST_W'(h));
-
-    always_comb begin
-      held_d       = held_q[h];
-      held_count_d = held_count_q[h];
-      if (held_pop) begin
-        for (int unsigned k = 0; k + 1 < HELD_READ_DEPTH; k++) begin
-          held_d[k] = held_d[k+1];
-        end
-        held_count_d = held_count_d - 1'b1;
-      end
-      if (held_push) begin
-        held_d[held_count_d] = read_ar.tracker;
-        held_count_d         = held_count_d + 1'b1;
-      end
-    end
+    assign held_pop = read_release && (tracker_sched_ar.host == HOST_W'(h));
+    assign held_tail = held_head_q[h] + HELD_PTR_W'(held_count_q[h]);
+    assign held_head = held_q[h][held_head_q[h]];
 
     // the oldest held read is due once its writes have retired and no ar queue is nearly full
-    assign release_due = (held_count_q[h] != '0) && (read_ahead_q[held_q[h][0]] == '0)
-                      && (sched_tracker_ar_afull == '0);
+    assign release_due = (held_count_q[h] != '0) && (held_head.ahead == '0) && (sched_tracker_ar_afull == '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         held_q[h]         <= '0;
+        held_valid_q[h]   <= '0;
+        held_head_q[h]    <= '0;
         held_count_q[h]   <= '0;
         release_wait_q[h] <= '0;
       end else begin
-        held_q[h]         <= held_d;
-        held_count_q[h]   <= held_count_d;
+        for (int unsigned k = 0; k < HELD_READ_DEPTH; k++) begin
+          if (held_valid_q[h][k] && pop[h] && (held_q[h][k].ahead != '0)) begin
+            held_q[h][k].ahead <= held_q[h][k].ahead - 1'b1;
+          end
+        end
+        if (held_pop) begin
+          held_valid_q[h][held_head_q[h]] <= 1'b0;
+          held_head_q[h]                  <= held_head_q[h] + 1'b1;
+        end
+        if (held_push) begin
+          held_valid_q[h][held_tail] <= 1'b1;
+          held_q[h][held_tail].ar    <= read_ar;
+          held_q[h][held_tail].ahead <= count_q[h] - FIFO_COUNT_W'(pop[h]);
+        end
+        held_count_q[h]   <= held_count_q[h] + HELD_COUNT_W'(held_push) - HELD_COUNT_W'(held_pop);
         release_wait_q[h] <= (release_due && !held_pop) ? release_wait_q[h] + 1'b1 : '0;
       end
     end
@@ -351,35 +338,39 @@ module gdv_wr_tracker_prop
     `GDV_PROVE(held_room,
                !held_push || ((held_count_q[h] - HELD_COUNT_W'(held_pop)) < HELD_COUNT_W'(HELD_READ_DEPTH)))
     `GDV_PROVE(held_release,
-               !held_pop || ((held_count_q[h] != '0) && (tracker_sched_ar.tracker == held_q[h][0])
-               && read_wait_q[tracker_sched_ar.tracker] && (tracker_sched_ar == read_ar_q[tracker_sched_ar.tracker])
-               && (read_ahead_q[tracker_sched_ar.tracker] == '0)))
+               !held_pop || ((held_count_q[h] != '0) && (tracker_sched_ar == held_head.ar) && (held_head.ahead == '0)))
     `GDV_PROVE(read_progress, release_wait_q[h] < READ_WAIT_W'(READ_BOUND))
 
-    // held read queue against the shadow
+    // a due read keeps reads out of stage 2, so it trails at most the clean read granted before it was
+    // due and then the other host. the turn holds for two hosts, the size proved
+    `GDV_PROVE(inv_read_wait_stage,
+               (release_wait_q[h] == '0) || !(accept_valid_q && (accept_seg_q.op == SEG_READ)))
+
+    if (NUM_HOSTS == 2) begin : g_two_hosts
+      `GDV_PROVE(inv_read_wait_turn,
+                 (release_wait_q[h] < READ_WAIT_W'(2))
+                 || (u_release_arb.mask_q == ((h == 0) ? NUM_HOSTS'(0) : NUM_HOSTS'(2))))
+    end
+
+    // held read queue against the ring
     logic held_match;
-    logic [RD_TRK_W-1:0] held_tracker;
-    logic [$clog2(HELD_READ_DEPTH)-1:0] held_slot;
 
     always_comb begin
-      held_match   = 1'b1;
-      held_tracker = '0;
-      held_slot    = '0;
+      logic [RD_TRK_W-1:0] tracker;
+      logic [FIFO_COUNT_W-1:0] ahead;
+      held_match = 1'b1;
       for (int unsigned k = 0; k < HELD_READ_DEPTH; k++) begin
-        held_slot    = g_host[h].u_held_reads.rd_ptr_q + $bits(held_slot)'(k);
-        held_tracker = held_q[h][k];
-        if (HELD_COUNT_W'(k) < held_count_q[h]) begin
-          if (!g_host[h].u_held_reads.valid_q[held_slot] || !read_wait_q[held_tracker]
-              || (g_host[h].u_held_reads.entry_q[held_slot].ar != read_ar_q[held_tracker])
-              || (read_ar_q[held_tracker].tracker != held_tracker) || (read_ar_q[held_tracker].host != HOST_W'(h))
-              || (g_host[h].u_held_reads.reached_q[held_slot] != (read_ahead_q[held_tracker] == '0))
-              || (read_ahead_q[held_tracker] > count_q[h])
-              || ((read_ahead_q[held_tracker] != '0) && (g_host[h].u_held_reads.entry_q[held_slot].barrier
-                  != retired_q[h] + WR_SEQ_W'(read_ahead_q[held_tracker])))
-              || !rd_live_q[held_tracker] || rd_issued_q[held_tracker] || (rd_host_q[held_tracker] != HOST_W'(h))) begin
-            held_match = 1'b0;
-          end
-        end else if (g_host[h].u_held_reads.valid_q[held_slot]) begin
+        tracker = held_q[h][k].ar.tracker;
+        ahead   = held_q[h][k].ahead;
+        if ((held_valid_q[h][k] != (HELD_COUNT_W'(HELD_PTR_W'(k - held_head_q[h])) < held_count_q[h]))
+            || (g_host[h].u_held_reads.valid_q[k] != held_valid_q[h][k])) begin
+          held_match = 1'b0;
+        end
+        if (held_valid_q[h][k]
+            && ((g_host[h].u_held_reads.entry_q[k].ar != held_q[h][k].ar) || (held_q[h][k].ar.host != HOST_W'(h))
+                || (g_host[h].u_held_reads.reached_q[k] != (ahead == '0)) || (ahead > count_q[h])
+                || ((ahead != '0) && (g_host[h].u_held_reads.entry_q[k].barrier != retired_q[h] + WR_SEQ_W'(ahead)))
+                || !rd_live_q[tracker] || rd_issued_q[tracker] || (rd_host_q[tracker] != HOST_W'(h)))) begin
           held_match = 1'b0;
         end
       end
@@ -387,33 +378,30 @@ module gdv_wr_tracker_prop
 
     `GDV_PROVE(inv_held_queue,
                held_match && (held_count_q[h] <= HELD_COUNT_W'(HELD_READ_DEPTH))
-               && (g_host[h].u_held_reads.wr_ptr_q
-                   == g_host[h].u_held_reads.rd_ptr_q + $bits(held_slot)'(held_count_q[h]))
-               && (g_host[h].u_held_reads.count_ahead_q
-                   == held_count_q[h] + HELD_COUNT_W'(read_alloc && hit_s2_q && (accept_host_q == HOST_W'(h)))))
+               && (g_host[h].u_held_reads.rd_ptr_q == held_head_q[h]) && (g_host[h].u_held_reads.wr_ptr_q == held_tail)
+               && (g_host[h].u_held_reads.count_ahead_q == held_count_q[h] + HELD_COUNT_W'(held_push)))
   end
 
-  // a waiting read is held by exactly one host queue
-  logic [NUM_RD_TRACKERS-1:0] held_listed;
-  logic                       held_distinct;
+  // a held read owns its tracker alone
+  logic held_distinct;
 
   always_comb begin
+    logic [NUM_RD_TRACKERS-1:0] held_listed;
     held_listed   = '0;
     held_distinct = 1'b1;
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
       for (int unsigned k = 0; k < HELD_READ_DEPTH; k++) begin
-        if (HELD_COUNT_W'(k) < held_count_q[h]) begin
-          if (held_listed[held_q[h][k]]) begin
+        if (held_valid_q[h][k]) begin
+          if (held_listed[held_q[h][k].ar.tracker]) begin
             held_distinct = 1'b0;
           end
-          held_listed[held_q[h][k]] = 1'b1;
+          held_listed[held_q[h][k].ar.tracker] = 1'b1;
         end
       end
     end
   end
 
-  `GDV_PROVE(inv_held_listed,
-             held_distinct && (held_listed == read_wait_q) && ((rd_issued_q & ~rd_live_q) == '0))
+  `GDV_PROVE(inv_held_listed, held_distinct && ((rd_issued_q & ~rd_live_q) == '0))
 
   // read pool free list against the live reads
   localparam int unsigned RD_COUNT_W = $clog2(NUM_RD_TRACKERS + 1);
@@ -447,6 +435,9 @@ module gdv_wr_tracker_prop
   `GDV_PROVE(inv_rd_pool_partition,
              rd_listed_distinct && (rd_live_q == ~rd_listed)
              && (u_rd_pool.wr_ptr_q == RD_TRK_W'(u_rd_pool.rd_ptr_q + rd_listed_count)))
+
+  // a stage-2 read takes a listed tracker, never one whose free is still being written
+  `GDV_PROVE(inv_rd_pool_alloc, !read_alloc || (rd_listed_count != '0))
 
   // read pool counts and flags, the read in stage 2 included
   logic [NUM_HOSTS-1:0][RD_COUNT_W-1:0] rd_live_count;
