@@ -68,6 +68,12 @@ Scoreboard checks
      - A record or FLUSH_SYNC with success status for sequence n requires memory B with OKAY for every persistent
        write that the host sent to the group before flush n. At every snapshot after that, each byte of those writes
        must be in the protected image, from that write or a later one.
+   * - Each record names its own flush
+     - A record closes the batch of FLUSH_REQs after the group's previous record, and its sequence must be that of
+       one of them whose epoch, and every epoch before it, has all its memory B (writes dropped at a link-down or
+       refused in a late lookup excepted). Flushes complete in order, so only a full wrap of 65,536 completed flushes
+       with no record between them could match twice, and such a record fails the test. The tag must be that flush's
+       tag.
    * - No host sees another host's record or fault
      - A write on a host's outbound master must be one of its own records (address, AWID 0x100, host field), its
        own messages (address and data of its own vector, AWID 0x101) or a firmware write sent to it. Fault records
@@ -328,6 +334,12 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
        because a read frees its slot at its last R beat. After the release the FLUSH_SYNC returns sequence 1 with
        success. The same follows with a read held behind a write to its line with the B held, and reads of other
        lines, after which the held read returns the written data.
+   * - reads_mixed_small
+     - Host 0 keeps up to 80 requests queued with RREADY always high: 32-byte reads of the lower half of windows 0
+       to 3, reads of ID, HOST_INFO and the scratchpads, FLUSH_SYNC of random groups, and a few 256-byte writes to
+       the upper half of the windows, 8,000 requests on eight random IDs. Every read must return its own data, so
+       R order per ID is checked: memory contents as never written, the register values, and for FLUSH_SYNC the
+       group's next sequence with success.
 
 .. list-table:: Random tests
    :header-rows: 1
@@ -388,6 +400,12 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
        other reasons, and a retire close to their AR would count them too. A memory AR that leaves before the memory
        B of an earlier overlapping write of its host fails the test.
      - Share of reads held, the share held behind an overlapping write, and the memory W load reported, no target
+   * - perf_small_reads
+     - Back-to-back 32-byte reads (one host beat each) through window 0 with up to 80 queued per host, four AXI IDs
+       in turn, RREADY always high and memory R latency fixed at 20 cycles, so that the 64 read slots do not set the
+       rate. Host 0 alone, then all four hosts, each over 20,000 cycles after 5,000 cycles of warm-up. Every read
+       must return the data the model predicts.
+     - Host R beats per cycle of each host and memory R beats per cycle reported, no target
 
 Cover points
 ------------

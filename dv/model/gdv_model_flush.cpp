@@ -312,14 +312,29 @@ void ReferenceModel::check_record(int host, const AddrEvent& aw, const WideWEven
   }
   Group& group = hosts_[host].groups[group_index];
 
-  // the record covers the FLUSH_REQs after the previous record up to the one it names
+  // The record covers the FLUSH_REQs after the previous record up to the one it names, which must be able to have
+  // completed by now. Completion is in order, so the sequence is matched within that prefix, and a second match a
+  // full wrap later is refused rather than guessed.
+  uint64_t complete = group.last_record + 1;
+  while (complete < group.flushes.size() && !group.flushes[complete].writes_open &&
+         group.flushes[complete].ready < cycle) {
+    ++complete;
+  }
   int64_t named = -1;
-  for (uint64_t index = group.last_record + 1; index < group.flushes.size(); ++index) {
+  for (uint64_t index = group.last_record + 1; index < complete; ++index) {
     const Flush& flush = group.flushes[index];
-    if (!flush.sync && flush.seq == seq) {
-      named = static_cast<int64_t>(index);
-      break;
+    if (flush.sync || flush.seq != seq) continue;
+    if (named >= 0) {
+      fail(cycle, context + ": matches the FLUSH_REQs accepted at " +
+                      std::to_string(group.flushes[named].accept_cycle) + " and " +
+                      std::to_string(flush.accept_cycle) + ", which both completed with no record between them");
+      return;
     }
+    named = static_cast<int64_t>(index);
+  }
+  for (uint64_t index = complete; named < 0 && index < group.flushes.size(); ++index) {
+    const Flush& flush = group.flushes[index];
+    if (!flush.sync && flush.seq == seq) named = static_cast<int64_t>(index);
   }
   if (named < 0) {
     std::string next = "none pending";

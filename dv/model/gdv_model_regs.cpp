@@ -370,8 +370,8 @@ void ReferenceModel::check_register_read(Request& req, const WideREvent& ev) {
     const int group_index = static_cast<int>((offset - 0x020) / 4);
     Group& group = state.groups[group_index];
     Flush* flush = nullptr;
-    for (Flush& candidate : group.flushes) {
-      if (candidate.request == req.id) flush = &candidate;
+    for (auto candidate = group.flushes.rbegin(); candidate != group.flushes.rend() && !flush; ++candidate) {
+      if (candidate->request == req.id) flush = &*candidate;
     }
     ++checked_.syncs;
     if (!flush) {

@@ -378,6 +378,36 @@ void Scoreboard::check_flush_success(int host, int group, const Flush& flush, co
   state.proven_writes = std::max<size_t>(state.proven_writes, flush.last_write);
 }
 
+// Highest flush count n such that flushes 1 to n can all have completed, that is every persistent write of their
+// epochs has its memory B or will never reach memory. open_write is the first write that holds flush n + 1.
+uint64_t Scoreboard::last_complete_flush(int host, int group, int64_t& open_write) {
+  GroupState& state = groups_[host][group];
+  const std::vector<HostWrite>& writes = hosts_[host].writes;
+  while (state.settled_writes < state.writes.size()) {
+    const HostWrite& write = writes[state.writes[state.settled_writes]];
+    if (write.segments_b != write.segments) break;
+    ++state.settled_writes;
+  }
+
+  size_t position = state.settled_writes;
+  uint64_t number = state.last_record;
+  open_write = -1;
+  while (number < state.issued) {
+    const size_t epoch_end = static_cast<size_t>(state.flushes[number].last_write);
+    // a write that may end in a late miss has no B to wait for until its lookup is known
+    for (; position < epoch_end; ++position) {
+      const HostWrite& write = writes[state.writes[position]];
+      if (write.segments_b != write.segments && !(write.op->may_miss && write.segments_written == 0)) break;
+    }
+    if (position < epoch_end) {
+      open_write = state.writes[position];
+      break;
+    }
+    ++number;
+  }
+  return number;
+}
+
 void Scoreboard::host_done(int host, const OpPtr& op) {
   HostState& state = hosts_[host];
   state.in_flight.erase(std::remove(state.in_flight.begin(), state.in_flight.end(), op), state.in_flight.end());
@@ -710,10 +740,26 @@ void Scoreboard::host_memory_write(const LandedWrite& write) {
     if (words[2] != static_cast<uint32_t>(host)) return fail(where + "host field " + std::to_string(words[2]));
     if (words[3] != 0 || seq > 0xFFFF) return fail(where + "reserved bits set");
 
-    // the record names the first FLUSH_REQ after the last record whose count ends in its sequence
-    uint64_t number = state.last_record + 1 + ((seq - (state.last_record + 1)) & 0xFFFF);
-    while (number <= state.issued && state.flushes[number - 1].sync) number += 0x10000;
-    if (number > state.issued) {
+    // The batch starts after the last record and ends at a FLUSH_REQ that can have completed, and flushes complete
+    // in order. Only a full wrap of completed flushes with no record between them could give a sequence two
+    // matches, and the record is then refused rather than guessed.
+    int64_t open_write = -1;
+    const uint64_t complete = last_complete_flush(host, group, open_write);
+    const uint64_t first = state.last_record + 1 + ((seq - (state.last_record + 1)) & 0xFFFF);
+    uint64_t number = 0;
+    for (uint64_t count = first; count <= complete; count += 0x10000) {
+      if (state.flushes[count - 1].sync) continue;
+      if (number != 0)
+        return fail(where + "matches flushes " + std::to_string(number) + " and " + std::to_string(count) +
+                    ", which both completed with no record between them");
+      number = count;
+    }
+    if (number == 0) {
+      for (uint64_t count = first; count <= state.issued; count += 0x10000) {
+        if (!state.flushes[count - 1].sync)
+          return fail(where + "names flush " + sequence_name(count) + " while persistent write #" +
+                      std::to_string(open_write) + " of an epoch it covers has no memory B yet");
+      }
       const uint64_t back = (state.last_record - seq) & 0xFFFF;
       if (back < state.last_record && !state.flushes[state.last_record - back - 1].sync)
         return fail(where + "follows record seq " + sequence_name(state.last_record));

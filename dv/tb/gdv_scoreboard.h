@@ -212,6 +212,8 @@ class Scoreboard {
     uint64_t old_record_addr = ~uint64_t{0};
     size_t snapshot_checked = 0;
     size_t proven_writes = 0;
+    // writes before this position have every memory B
+    size_t settled_writes = 0;
   };
   struct MsixEntry {
     uint64_t addr = 0;
@@ -233,6 +235,7 @@ class Scoreboard {
   void register_write(int host, uint32_t offset, uint32_t value, uint64_t order);
   void register_read(int host, const OpPtr& op);
   void check_flush_success(int host, int group, const Flush& flush, const char* how, uint64_t cycle);
+  uint64_t last_complete_flush(int host, int group, int64_t& open_write);
   void check_register_read(int host, const OpPtr& op);
   void write_finished(int host, int64_t index);
   void late_miss(int host, const OpPtr& op);

@@ -1,6 +1,7 @@
 #include "gdv_tests.h"
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
 
 #include "gdv_env.h"
@@ -370,6 +371,99 @@ std::string test_read_slots_behind_sync(TestRun& run) {
   return finish(env);
 }
 
+// single-beat memory, register and FLUSH_SYNC reads of host 0 on shared IDs. Each read is checked against what it
+// alone can return, so an R beat given to the wrong read of its ID fails.
+std::string test_reads_mixed_small(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  const int host = 0;
+  map_windows(env, host, kGroups);
+  for (int spad = 0; spad < 16; ++spad) env.apb_write(reg::kApbScratchpad + 4 * spad, 0x5A000000u | spad);
+  if (!env.error().empty()) return env.error();
+
+  struct Expected {
+    OpPtr op;
+    bool memory = false;
+    uint64_t mem_addr = 0;
+    uint32_t word = 0;
+    uint32_t mask = ~0u;
+  };
+  std::vector<Expected> open;
+  std::array<uint32_t, kGroups> syncs{};
+  std::array<uint64_t, 3> counts{};
+  uint64_t remaining = 8000;
+  std::string error;
+
+  auto check = [&](const Expected& read) {
+    const AxiOp& op = *read.op;
+    const std::string what = "read id " + std::to_string(op.id) + " of " + hex_text(static_cast<uint32_t>(op.addr));
+    if (op.rresp.size() != 1 || op.rresp[0] != Resp::okay || op.rdata.size() != 32)
+      return what + " did not end in one OKAY beat";
+    if (read.memory) {
+      for (int byte = 0; byte < 32; ++byte) {
+        if (op.rdata[byte] != fabric_initial_byte(read.mem_addr + byte))
+          return what + " byte " + std::to_string(byte) + " does not hold memory " +
+                 hex_text(static_cast<uint32_t>(read.mem_addr + byte));
+      }
+      return std::string();
+    }
+    const uint32_t value = Env::read_word(read.op);
+    if ((value & read.mask) != read.word)
+      return what + " returned " + hex_text(value) + ", expected " + hex_text(read.word);
+    return std::string();
+  };
+
+  env.on_cycle = [&] {
+    for (const Expected& read : open) {
+      if (read.op->done && error.empty()) error = check(read);
+    }
+    open.erase(std::remove_if(open.begin(), open.end(), [](const Expected& read) { return read.op->done; }),
+               open.end());
+
+    while (remaining > 0 && env.host[host]->outstanding() < 80) {
+      --remaining;
+      const uint32_t id = static_cast<uint32_t>(env.random.below(8));
+      const int window = static_cast<int>(env.random.below(kGroups));
+      const int roll = static_cast<int>(env.random.below(100));
+      Expected read;
+      if (roll < 4) {
+        const uint64_t offset = 0x80000 + 256 * env.random.below(0x800);
+        env.host_write(host, id, window_base(host, window) + offset, random_bytes(env.random, 256));
+        continue;
+      }
+      if (roll < 14) {
+        read.op = env.reg_read(host, reg::kFlushSync + 4 * window, id);
+        read.word = (1u << 16) | (++syncs[window] & 0xFFFF);
+        ++counts[2];
+      } else if (roll < 30) {
+        const int kind = static_cast<int>(env.random.below(3));
+        const uint32_t spad = static_cast<uint32_t>(env.random.below(16));
+        const uint32_t offset = kind == 0 ? reg::kId : kind == 1 ? reg::kHostInfo : reg::kScratchpad + 4 * spad;
+        read.op = env.reg_read(host, offset, id);
+        read.word = kind == 0 ? reg::kBlockId : kind == 1 ? static_cast<uint32_t>(host) : 0x5A000000u | spad;
+        read.mask = kind == 1 ? 3u : ~0u;
+        ++counts[1];
+      } else {
+        const uint64_t offset = 32 * env.random.below(0x4000);
+        read.op = env.host_read(host, id, window_base(host, window) + offset, 32, 2);
+        read.memory = true;
+        read.mem_addr = window_xlat(host, window) + offset;
+        ++counts[0];
+      }
+      open.push_back(read);
+    }
+  };
+
+  const bool drained =
+      env.run_until([&] { return !error.empty() || (remaining == 0 && env.host[host]->idle()); }, 400000);
+  env.on_cycle = nullptr;
+  if (!error.empty()) return error;
+  if (!drained) return stuck(env, "mixed reads did not drain");
+  if (!env.error().empty()) return env.error();
+  if (counts[0] == 0 || counts[1] == 0 || counts[2] == 0) return "a kind of read was never issued";
+  return finish(env);
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& directed_tests() {
@@ -380,6 +474,7 @@ const std::vector<TestEntry>& directed_tests() {
       {"outbound_interleave", test_outbound_interleave},
       {"link_cut_bursts", test_link_cut_bursts},
       {"read_slots_behind_sync", test_read_slots_behind_sync},
+      {"reads_mixed_small", test_reads_mixed_small},
   };
   return tests;
 }

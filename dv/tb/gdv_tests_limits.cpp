@@ -940,6 +940,81 @@ std::string test_perf_reads_two(TestRun& run) {
   return env.error();
 }
 
+// back-to-back single-beat reads from the first active hosts, R beats per cycle of each
+std::string small_read_rates(TestRun& run, int active, uint64_t cycles, std::array<double, kHosts>& rates,
+                             double& memory_rate) {
+  Env env(run.seed, run.argc, run.argv);
+  // A short fixed memory latency keeps the host's 64 read slots from setting the rate, so the figure is that
+  // of the read return path.
+  env.fabric->r_latency_min = 20;
+  env.fabric->r_latency_max = 20;
+  env.start();
+  for (int host = 0; host < active; ++host) map_windows(env, host, 1);
+  if (!env.error().empty()) return env.error();
+
+  // more requests queued than the host's read slots, so AR never waits on the test
+  constexpr size_t kQueued = 80;
+  std::array<std::vector<OpPtr>, kHosts> open;
+  std::array<uint64_t, kHosts> next{};
+  std::array<uint64_t, kHosts> beats{};
+  uint64_t start = ~uint64_t{0};
+  uint64_t end = ~uint64_t{0};
+  env.on_cycle = [&] {
+    for (int host = 0; host < active; ++host) {
+      auto& reads = open[host];
+      for (const OpPtr& read : reads) {
+        if (read->done && read->done_cycle >= start && read->done_cycle < end) beats[host] += read->beats_received;
+      }
+      reads.erase(std::remove_if(reads.begin(), reads.end(), [](const OpPtr& read) { return read->done; }),
+                  reads.end());
+      while (env.host[host]->outstanding() < kQueued) {
+        const uint64_t addr = window_base(host, 0) + (next[host] % 2048) * 32;
+        reads.push_back(env.host_read(host, static_cast<uint32_t>(next[host] % 4), addr, 32, 2));
+        ++next[host];
+      }
+    }
+  };
+
+  env.run(5000);
+  start = env.cycle();
+  end = start + cycles;
+  const uint64_t memory_before = env.mem_r_beats;
+  env.run(cycles);
+  memory_rate = static_cast<double>(env.mem_r_beats - memory_before) / static_cast<double>(cycles);
+  env.run(1);
+  env.on_cycle = nullptr;
+  for (int host = 0; host < active; ++host)
+    rates[host] = static_cast<double>(beats[host]) / static_cast<double>(cycles);
+  if (!env.error().empty()) return env.error();
+  for (int host = 0; host < active; ++host) {
+    if (beats[host] == 0) return "host " + std::to_string(host) + " returned no R beat in the measured cycles";
+  }
+  env.finish();
+  return env.error();
+}
+
+std::string test_perf_small_reads(TestRun& run) {
+  const uint64_t cycles = 20000;
+  std::string failure;
+  for (int active : {1, kHosts}) {
+    std::array<double, kHosts> rates{};
+    double memory_rate = 0.0;
+    const std::string result = small_read_rates(run, active, cycles, rates, memory_rate);
+    std::string figure = "host R beats per cycle with " + std::to_string(active) +
+                         (active == 1 ? " host" : " hosts") + " reading 32 bytes back-to-back:";
+    double total = 0.0;
+    for (int host = 0; host < active; ++host) {
+      figure += " host" + std::to_string(host) + " " + format("%.3f", rates[host]);
+      total += rates[host];
+    }
+    if (active > 1) figure += ", sum " + format("%.3f", total);
+    figure += ", memory R beats per cycle " + format("%.3f", memory_rate);
+    run.figures.push_back(figure + " over " + std::to_string(cycles) + " cycles (no target)");
+    if (!result.empty() && failure.empty()) failure = std::to_string(active) + " active: " + result;
+  }
+  return failure;
+}
+
 std::string test_perf_read_held(TestRun& run) {
   Env env(run.seed, run.argc, run.argv);
   env.start();
@@ -1021,6 +1096,7 @@ const std::vector<TestEntry>& limit_tests() {
       {"link_down_each", test_link_down_each},
       {"perf_reads_two", test_perf_reads_two},
       {"perf_read_held", test_perf_read_held},
+      {"perf_small_reads", test_perf_small_reads},
   };
   return tests;
 }

@@ -305,6 +305,22 @@ void mem_write_64(Driver& driver, uint64_t offset, const std::vector<uint8_t>& d
   driver.tick();
 }
 
+// FLUSH_REQ 1 and its record, then 65,535 FLUSH_SYNCs and a second FLUSH_REQ that takes sequence 1 again
+void sync_wrap(Driver& d) {
+  map_window(d);
+  setup_group(d);
+  d.reg_write(0, 0x010, (1u << 16) | 0x01);
+  d.tick(3);
+  d.record(0, kRecordAddr, 1, 0x01, 1, 1);
+  d.message(0, kMessageAddr, 0x55);
+  for (uint32_t seq = 2; seq <= 0x10000; ++seq) d.reg_read(0, 0x024, (1u << 16) | (seq & 0xFFFF));
+  d.reg_write(0, 0x010, (1u << 16) | 0x02);
+  d.tick(3);
+  d.record(0, kRecordAddr, 1, 0x02, 1, 1);
+  d.message(0, kMessageAddr, 0x55);
+  d.end();
+}
+
 // flush 1 waits for the first write while the first clear is recorded with sequence 2, the write at 0x1080 fails
 // while flush 2 waits for the one at 0x10C0, and the second clear (sequence 3) is ignored, so flush 3 reports error
 void ignored_clear(Driver& d, uint8_t flush3_status) {
@@ -633,6 +649,8 @@ std::vector<Case> cases() {
                     d.message(0, kMessageAddr, 0x55);
                     d.end();
                   }});
+
+  list.push_back({"record after a full wrap of FLUSH_SYNCs", false, [](Driver& d) { sync_wrap(d); }});
 
   list.push_back({"memory error, FLUSH_SYNC error, clear, FLUSH_SYNC success", false, [](Driver& d) {
                     map_window(d);
