@@ -391,7 +391,8 @@ port with AWID h and in the order of acceptance on the host slave, so writes of 
 duplicated. A segment is issued only after the last W beat of its host burst has been accepted, so a write never
 reaches memory in part.
 
-The host slave accepts one W beat per cycle with no bubble between bursts.
+The host slave accepts one W beat per cycle with no bubble between bursts. ``hin_wready`` is decoded from registers of
+the host's own ingress alone, with no combinational path from an input port or from another host.
 
 Reads
 ~~~~~

@@ -5,6 +5,7 @@ package gdv_ingress_pkg;
   localparam int unsigned STREAM_PTR_W = $clog2(STREAM_DEPTH);
   localparam int unsigned WBEAT_DEPTH = 4;
   localparam int unsigned WROW_DEPTH = 4;
+  localparam int unsigned ROW_OUT_DEPTH = 2;
   localparam int unsigned BRESP_DEPTH = 4;
   localparam int unsigned WIN_COUNT_W = 9;
   localparam int unsigned RD_CREDIT_W = RD_SLOT_W + 1;

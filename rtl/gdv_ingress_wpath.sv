@@ -57,8 +57,8 @@ module gdv_ingress_wpath
   logic         [ WROW_COUNT_W-1:0] pad_left_q;
   logic         [  HOST_DATA_W-1:0] low_data_q;
   logic         [  HOST_STRB_W-1:0] low_strb_q;
-  logic                             row_valid_q;
-  wrow_t                            row_q;
+  logic                             row_out_empty;
+  logic                             row_out_full;
 
   logic                             beat_last;
   logic                             cut;
@@ -157,10 +157,12 @@ module gdv_ingress_wpath
   assign pos = BEAT_POS_W'(row_head.first) + BEAT_POS_W'(row_index_q);
   assign row_last = (row_index_q == row_head.len);
   assign row_close = pos[0] || row_last;
-  assign row_out_free = !row_valid_q || sched_ingress_row_ready;
+  assign row_out_free = !row_out_full;
 
-  // host W
-  assign take_ok = (!beat_last || !b_full) && (!mem_beat || (!pad_mode && (!row_close || row_out_free)));
+  // host w ready is taken from registered state alone and leaves out the link, so a memory beat
+  // presented in the fall cycle waits one cycle and is then dropped.
+  assign take_ok = (!beat_last || !b_full) && ((beat_head.kind != WKIND_MEM) || (cut_left_q != '0) ||
+                   ((pad_left_q == '0) && (!row_close || row_out_free)));
   assign hin_wready = !beat_empty && take_ok;
   assign w_fire = hin_wvalid && hin_wready;
   assign beat_pop = w_fire && beat_last;
@@ -259,22 +261,27 @@ module gdv_ingress_wpath
     end
   end
 
-  // row output register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_valid_q <= 1'b0;
-    end else if (row_out_free) begin
-      row_valid_q <= row_emit;
-    end
-  end
+  // the packer waits on a registered full flag and never on the write port grant, which spans
+  // the four hosts. Two entries keep one row a cycle flowing while the grant pops the head.
+  gdv_fifo #(
+      .WIDTH($bits(wrow_t)),
+      .DEPTH(ROW_OUT_DEPTH)
+  ) u_row_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (row_emit),
+      .push_data(row_next),
+      .pop      (ingress_sched_row_valid && sched_ingress_row_ready),
+      .head_data(ingress_sched_row),
+      .empty    (row_out_empty),
+      .full     (row_out_full),
+      /* verilator lint_off PINCONNECTEMPTY */  // level flags not needed here
+      .afull    (),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  always_ff @(posedge clk) begin
-    if (row_emit) begin
-      row_q <= row_next;
-    end
-  end
-
-  assign ingress_sched_row_valid = row_valid_q;
-  assign ingress_sched_row       = row_q;
+  assign ingress_sched_row_valid = !row_out_empty;
 
 endmodule

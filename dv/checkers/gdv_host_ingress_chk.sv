@@ -49,13 +49,23 @@ module gdv_host_ingress_chk
     input logic                                          wpath_place,
     input logic                                          wpath_row_empty,
     input logic                                          wpath_b_push,
-    input logic                                          wpath_b_full
+    input logic                                          wpath_b_full,
+    input logic                                          wpath_row_emit,
+    input wrow_t                                         wpath_row_next,
+    input logic                                          wpath_row_out_full
 );
 
   localparam int unsigned AR_INFLIGHT_MAX = 3;
+  localparam int unsigned ROW_SHADOW_DEPTH = 4;
+  localparam int unsigned ROW_SHADOW_W = $clog2(ROW_SHADOW_DEPTH);
 
-  seg_t       seg_fixed;
-  logic [3:0] ar_inflight_q;
+  seg_t                         seg_fixed;
+  logic  [                 3:0] ar_inflight_q;
+  wrow_t [ROW_SHADOW_DEPTH-1:0] row_shadow_q;
+  logic  [    ROW_SHADOW_W-1:0] row_shadow_wr_q;
+  logic  [    ROW_SHADOW_W-1:0] row_shadow_rd_q;
+  logic                         row_out_pop;
+  logic  [    ROW_SHADOW_W-1:0] row_out_count;
 
   // payload without the stale bit, which may rise while held
   always_comb begin
@@ -176,6 +186,42 @@ module gdv_host_ingress_chk
   a_place_row :
   assert property (@(posedge clk) disable iff (!rst_n) wpath_place |-> !wpath_row_empty);
 
+  // row output queue, shadowed to check its order
+  assign row_out_pop   = ingress_sched_row_valid && sched_ingress_row_ready;
+  assign row_out_count = row_shadow_wr_q - row_shadow_rd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_shadow_wr_q <= '0;
+      row_shadow_rd_q <= '0;
+    end else begin
+      row_shadow_wr_q <= row_shadow_wr_q + ROW_SHADOW_W'(wpath_row_emit);
+      row_shadow_rd_q <= row_shadow_rd_q + ROW_SHADOW_W'(row_out_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wpath_row_emit) begin
+      row_shadow_q[row_shadow_wr_q] <= wpath_row_next;
+    end
+  end
+
+  a_row_out_over :
+  assert property (@(posedge clk) disable iff (!rst_n) wpath_row_emit |-> !wpath_row_out_full);
+
+  a_row_out_under :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_ingress_row_ready |-> ingress_sched_row_valid);
+
+  a_row_out_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (row_out_count <= ROW_SHADOW_W'(ROW_OUT_DEPTH)) &&
+                   (ingress_sched_row_valid == (row_out_count != '0)) &&
+                   (wpath_row_out_full == (row_out_count == ROW_SHADOW_W'(ROW_OUT_DEPTH))));
+
+  a_row_out_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ingress_sched_row_valid |-> (ingress_sched_row == row_shadow_q[row_shadow_rd_q]));
+
   // rows and segments are well formed
   a_row_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -201,11 +247,14 @@ endmodule
 
 bind gdv_host_ingress gdv_host_ingress_chk u_chk (
     .*,
-    .win_count      (u_win_busy.count_q),
-    .rd_credit      (u_accept.rd_credit_q),
-    .wpath_beat_last(u_wpath.beat_last),
-    .wpath_place    (u_wpath.place),
-    .wpath_row_empty(u_wpath.row_empty),
-    .wpath_b_push   (u_wpath.beat_pop),
-    .wpath_b_full   (u_wpath.b_full)
+    .win_count         (u_win_busy.count_q),
+    .rd_credit         (u_accept.rd_credit_q),
+    .wpath_beat_last   (u_wpath.beat_last),
+    .wpath_place       (u_wpath.place),
+    .wpath_row_empty   (u_wpath.row_empty),
+    .wpath_b_push      (u_wpath.beat_pop),
+    .wpath_b_full      (u_wpath.b_full),
+    .wpath_row_emit    (u_wpath.row_emit),
+    .wpath_row_next    (u_wpath.row_next),
+    .wpath_row_out_full(u_wpath.row_out_full)
 );
