@@ -36,6 +36,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+# macro pins are kept off the tracks above, because vias dropped on them come too close to the macros' rails
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/macro_tracks.tcl
 
 # pins on every track of two layers each way, because a unit laid out alone can have more ports than every second
 # track of one layer along its edge holds
@@ -46,6 +48,6 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # corner slack, unrouted nets and cells of the routed block
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/layout_report.tcl
 
-# hold is repaired 10 ps past zero at clock tree synthesis, because routed wires later moved the fast corner's
-# flop-to-macro hold checks by a fraction of a picosecond below zero
-export HOLD_SLACK_MARGIN = 10
+# hold is repaired 20 ps past zero at clock tree synthesis, because routed wires later take up to about 10 ps from
+# the fast corner's flop-to-macro hold checks
+export HOLD_SLACK_MARGIN = 20
