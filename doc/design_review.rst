@@ -74,7 +74,9 @@ plan added the cases marked R2. Each case that held is listed with the fix taken
        host for two, so two reading hosts reach only two thirds of the memory read rate.
      - medium
      - Banks are selected by row bit 0, so the rows of a burst alternate, and each host port reads two rows ahead.
-     - ``perf_reads``, ``perf_reads_two``
+       A one-beat burst of an odd tracker is placed in bank 1, because 32-byte reads all use row 0 and would
+       otherwise meet their own returns in bank 0.
+     - ``perf_reads``, ``perf_reads_two``, ``perf_small_reads``
    * - 10
      - The line table needs two updates per bank per cycle, which no macro offers, and a held read blocked its host's
        writes and flushes.

@@ -5,7 +5,8 @@ module gdv_rd_buffer
     input  logic                                                  clk,
     input  logic                                                  rst_n,
     input  logic                                                  arrive_buffer_wr_valid_a1,
-    input  logic [RBUF_ROW_W-1:0]                                 arrive_buffer_wr_row_a1,
+    input  logic [BANK_ROW_W-1:0]                                 arrive_buffer_wr_addr_a1,
+    input  logic                                                  arrive_buffer_wr_bank_a1,
     input  logic [MEM_DATA_W-1:0]                                 arrive_buffer_wr_data_a1,
     input  logic [AXI_RESP_W-1:0]                                 arrive_buffer_wr_resp_a1,
     input  logic [ NUM_HOSTS-1:0][           1:0]                 return_buffer_rd_req,
@@ -15,19 +16,19 @@ module gdv_rd_buffer
     output logic [           1:0][MEM_DATA_W-1:0]                 buffer_return_rd_data
 );
 
-  logic [RBUF_ROWS-1:0][AXI_RESP_W-1:0] row_resp_q;
-  logic [          1:0]                 bank_write;
-  logic [          1:0][ NUM_HOSTS-1:0] bank_req;
-  logic [          1:0][ NUM_HOSTS-1:0] bank_grant;
-  logic [          1:0]                 bank_read;
-  logic [          1:0][BANK_ROW_W-1:0] bank_read_row;
-  logic [          1:0][BANK_ROW_W-1:0] bank_addr;
-  logic [          1:0][BANK_ROW_W-1:0] read_row_q;
+  logic [1:0][ BANK_ROWS-1:0][AXI_RESP_W-1:0] row_resp_q;
+  logic [1:0]                                 bank_write;
+  logic [1:0][ NUM_HOSTS-1:0]                 bank_req;
+  logic [1:0][ NUM_HOSTS-1:0]                 bank_grant;
+  logic [1:0]                                 bank_read;
+  logic [1:0][BANK_ROW_W-1:0]                 bank_read_row;
+  logic [1:0][BANK_ROW_W-1:0]                 bank_addr;
+  logic [1:0][BANK_ROW_W-1:0]                 read_row_q;
 
   // row status
   always_ff @(posedge clk) begin
     if (arrive_buffer_wr_valid_a1) begin
-      row_resp_q[arrive_buffer_wr_row_a1] <= arrive_buffer_wr_resp_a1;
+      row_resp_q[arrive_buffer_wr_bank_a1][arrive_buffer_wr_addr_a1] <= arrive_buffer_wr_resp_a1;
     end
   end
 
@@ -44,13 +45,12 @@ module gdv_rd_buffer
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      buffer_return_rd_resp[b] = row_resp_q[{read_row_q[b], 1'(b)}];
+      buffer_return_rd_resp[b] = row_resp_q[b][read_row_q[b]];
     end
   end
 
-  // banks by row bit 0
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    assign bank_write[b] = arrive_buffer_wr_valid_a1 && (arrive_buffer_wr_row_a1[0] == 1'(b));
+    assign bank_write[b] = arrive_buffer_wr_valid_a1 && (arrive_buffer_wr_bank_a1 == 1'(b));
 
     for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_req
       assign bank_req[b][h] = return_buffer_rd_req[h][b];
@@ -76,7 +76,7 @@ module gdv_rd_buffer
       end
     end
 
-    assign bank_addr[b] = bank_write[b] ? arrive_buffer_wr_row_a1[RBUF_ROW_W-1:1] : bank_read_row[b];
+    assign bank_addr[b] = bank_write[b] ? arrive_buffer_wr_addr_a1 : bank_read_row[b];
 
     gdv_ram_sp #(
         .WIDTH(MEM_DATA_W),

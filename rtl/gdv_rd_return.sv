@@ -50,6 +50,7 @@ module gdv_rd_return
   logic                                             cur_rows_done_q;
   logic      [  SEGS_PER_SLOT-1:0]                  cur_dispose_q;
   logic      [  SEGS_PER_SLOT-1:0]                  cur_arrived_q;
+  logic                                             cur_last_q;
 
   logic                                             pick_fire;
   rd_seg_t                                          seg;
@@ -69,6 +70,10 @@ module gdv_rd_return
   logic      [  SEGS_PER_SLOT-1:0]                  dispose_next;
   logic                                             rows_done_next;
   logic                                             cur_finish;
+  logic                                             cur_ending;
+  logic                                             pick_last;
+  logic                                             cur_last_next;
+  logic      [      AXI_LEN_W-1:0]                  zero_left_next;
   logic      [  SEGS_PER_SLOT-1:0]                  arrive_match;
   rd_entry_t                                        entry_next;
   logic      [    HOST_DATA_W-1:0]                  lane_beat;
@@ -115,8 +120,16 @@ module gdv_rd_return
   logic      [       RD_TRK_W-1:0]                  free_tracker_q;
   logic      [          WIN_W-1:0]                  free_window_q;
 
-  assign return_order_pick_ready = !cur_valid_q;
-  assign pick_fire = order_return_pick_valid && !cur_valid_q;
+  // tracker data within one row
+  function automatic logic one_row(input logic odd_first, input logic [SEG_BEAT_W-1:0] beats);
+    return (SEG_BEAT_W'(odd_first) + beats) < SEG_BEAT_W'(2);
+  endfunction
+
+  // the next slot is taken in the cycle that the current one issues its last row. that row is
+  // known one cycle ahead in cur_last_q, to keep the handshake off the row geometry.
+  assign cur_ending = cur_last_q && queue_room;
+  assign return_order_pick_ready = !cur_valid_q || cur_ending;
+  assign pick_fire = order_return_pick_valid && return_order_pick_ready;
 
   // row geometry of the current tracker. the end beat fits in three bits because a segment
   // stays in its 256-byte block.
@@ -192,6 +205,47 @@ module gdv_rd_return
     endcase
   end
 
+  // last row look-ahead
+  always_comb begin
+    unique case (order_return_pick.mode)
+      PICK_MEM: begin
+        pick_last = one_row(order_return_pick.seg[0].first_beat[0], order_return_pick.seg[0].beats) &&
+            !order_return_pick.seg_valid[1];
+      end
+      PICK_ZERO: pick_last = (order_return_pick.seg_valid == '0) && (order_return_pick.len <= AXI_LEN_W'(1));
+      default:   pick_last = 1'b1;
+    endcase
+  end
+
+  assign zero_left_next = row_fire ? cur_zero_left_q - AXI_LEN_W'(2) : cur_zero_left_q;
+
+  always_comb begin
+    cur_last_next = cur_last_q;
+    if (pick_fire) begin
+      cur_last_next = pick_last;
+    end else begin
+      unique case (cur_q.mode)
+        PICK_MEM: begin
+          if (row_fire && seg_row_end) begin
+            cur_last_next = one_row(cur_q.seg[1].first_beat[0], cur_q.seg[1].beats);
+          end else if (row_fire) begin
+            cur_last_next = seg_final && (SEG_ROW_W'(cur_row_q + 1'b1) == seg_end[SEG_ROW_W:1]);
+          end
+        end
+        PICK_ZERO: cur_last_next = (dispose_next == '0) && (zero_left_next <= AXI_LEN_W'(1));
+        default:   cur_last_next = 1'b1;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_last_q <= 1'b0;
+    end else if (pick_fire || cur_valid_q) begin
+      cur_last_q <= cur_last_next;
+    end
+  end
+
   // sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,7 +275,7 @@ module gdv_rd_return
         end else begin
           cur_row_q <= cur_row_q + 1'b1;
         end
-        cur_zero_left_q <= cur_zero_left_q - AXI_LEN_W'(2);
+        cur_zero_left_q <= zero_left_next;
       end
       cur_rows_done_q <= rows_done_next;
       cur_dispose_q   <= dispose_next;
@@ -240,6 +294,7 @@ module gdv_rd_return
   always_comb begin
     entry_next.ram = (cur_q.mode == PICK_MEM);
     entry_next.row = {seg.tracker, cur_row_q};
+    entry_next.bank = cur_row_q[0] ^ (seg.tracker[0] && one_row(seg.first_beat[0], seg.beats));
     entry_next.slot = cur_q.slot;
     entry_next.id = cur_q.id;
     entry_next.half_first = row_half_first;
@@ -274,8 +329,8 @@ module gdv_rd_return
       fetch_index = queue_rd_ptr_q + QUEUE_PTR_W'(k);
       if ((QUEUE_COUNT_W'(k) < queue_count_q) && entry_q[fetch_index].ram &&
           !fetched_q[fetch_index] && !inflight_q[fetch_index]) begin
-        fetch_found[entry_q[fetch_index].row[0]] = 1'b1;
-        fetch_entry[entry_q[fetch_index].row[0]] = fetch_index;
+        fetch_found[entry_q[fetch_index].bank] = 1'b1;
+        fetch_entry[entry_q[fetch_index].bank] = fetch_index;
       end
     end
   end
@@ -331,8 +386,8 @@ module gdv_rd_return
         entry_q[e] <= entry_next;
         data_q[e]  <= {{(MEM_DATA_W - HOST_DATA_W) {1'b0}}, lane_beat};
       end else if (fill_hit != '0) begin
-        entry_q[e].resp <= buffer_return_rd_resp[entry_q[e].row[0]];
-        data_q[e]       <= buffer_return_rd_data[entry_q[e].row[0]];
+        entry_q[e].resp <= buffer_return_rd_resp[entry_q[e].bank];
+        data_q[e]       <= buffer_return_rd_data[entry_q[e].bank];
       end
     end
   end

@@ -58,6 +58,7 @@ module gdv_resp_route
   logic [ROW_IN_TRK_W-1:0] r_row;
   logic [NUM_RD_TRACKERS-1:0][ROW_IN_TRK_W-1:0] row_count_q;
   logic [ROW_IN_TRK_W-1:0] arrive_row_next_a1;
+  logic arrive_bank_a1;
   logic arrive_valid_a1;
   logic [RBUF_ROW_W-1:0] arrive_row_a1;
   logic [MEM_DATA_W-1:0] arrive_data_a1;
@@ -168,6 +169,11 @@ module gdv_resp_route
     end
   end
 
+  // buffer bank by row bit 0. a one-beat burst of an odd tracker goes to bank 1, because
+  // 32-byte reads all land in row 0 and would otherwise share bank 0 with their own returns.
+  assign arrive_bank_a1 = arrive_row_a1[0] ^
+      (arrive_tracker_a1[0] && arrive_last_a1 && (arrive_row_a1[ROW_IN_TRK_W-1:0] == '0));
+
   // a tracker disposed in this cycle counts as discarded
   always_comb begin
     arrive_discard_a1 = table_discard_q[arrive_tracker_a1];
@@ -231,7 +237,8 @@ module gdv_resp_route
       .clk                      (clk),
       .rst_n                    (rst_n),
       .arrive_buffer_wr_valid_a1(arrive_valid_a1),
-      .arrive_buffer_wr_row_a1  (arrive_row_a1),
+      .arrive_buffer_wr_addr_a1 (arrive_row_a1[RBUF_ROW_W-1:1]),
+      .arrive_buffer_wr_bank_a1 (arrive_bank_a1),
       .arrive_buffer_wr_data_a1 (arrive_data_a1),
       .arrive_buffer_wr_resp_a1 (arrive_resp_a1),
       .return_buffer_rd_req     (return_buffer_rd_req),

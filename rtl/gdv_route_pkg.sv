@@ -39,6 +39,7 @@ package gdv_route_pkg;
   typedef struct packed {
     logic ram;
     logic [RBUF_ROW_W-1:0] row;
+    logic bank;
     logic [RD_SLOT_W-1:0] slot;
     logic [HOST_ID_W-1:0] id;
     logic half_first;

@@ -8,6 +8,10 @@ module gdv_rd_return_chk
     input logic                                        clk,
     input logic                                        rst_n,
     input logic                                        cur_valid_q,
+    input logic                                        cur_last_q,
+    input logic                                        cur_finish,
+    input logic                                        pick_fire,
+    input logic                                        queue_room,
     input logic                                        row_fire,
     input logic                                        queue_pop,
     input logic                                        head_ready,
@@ -24,6 +28,11 @@ module gdv_rd_return_chk
     input logic                                        return_table_discard_valid
 );
 
+  // slot hand-over on the last row, as the look-ahead predicts
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cur_valid_q |-> cur_finish == (cur_last_q && queue_room));
+  assert property (@(posedge clk) disable iff (!rst_n) pick_fire && cur_valid_q |-> cur_finish);
+
   // row queue
   assert property (@(posedge clk) disable iff (!rst_n)
     row_fire |-> queue_count_q < QUEUE_COUNT_W'(ROW_QUEUE_DEPTH));
@@ -35,7 +44,8 @@ module gdv_rd_return_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       buffer_return_rd_grant[b] |-> return_buffer_rd_req[b]);
     assert property (@(posedge clk) disable iff (!rst_n)
-      return_buffer_rd_req[b] |-> return_buffer_rd_row[b][0] == 1'(b));
+      return_buffer_rd_req[b] |-> (return_buffer_rd_row[b][0] == 1'(b)) ||
+        ((b == 1) && (return_buffer_rd_row[b][SEG_ROW_W:0] == {1'b1, SEG_ROW_W'(0)})));
   end
   assert property (@(posedge clk) disable iff (!rst_n)
     return_buffer_rd_req == 2'b11 |-> fetch_entry[0] != fetch_entry[1]);
