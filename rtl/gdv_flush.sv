@@ -18,12 +18,11 @@ module gdv_flush
     input  logic        [NUM_HOSTS-1:0]                                 outbound_flush_rec_ready
 );
 
-  localparam int unsigned GRP_REG_W = 5;
+  localparam int unsigned GRP_REG_W = HREG_GRP_REG_W;
   localparam int unsigned LANE_W = BLOCK_LSB - BEAT_LSB;
-  localparam int unsigned RECORD_LSB = 4;
 
   function automatic logic [LANE_W-1:0] sync_lane(input int unsigned group);
-    return LANE_W'((HREG_FLUSH_SYNC + REG_OFFSET_W'(4 * group)) >> 2);
+    return LANE_W'((HREG_FLUSH_SYNC + REG_OFFSET_W'(group << REG_WORD_LSB)) >> REG_WORD_LSB);
   endfunction
 
   // op stage
@@ -116,10 +115,12 @@ module gdv_flush
             coalesce_q[h][g]    <= '0;
           end else if (op_is_grp_write && (op_q.host == HOST_W'(h)) && (op_q.group == GROUP_W'(g))) begin
             if (op_grp_reg == HREG_GRP_RECORD_LO[GRP_REG_W-1:0]) begin
-              record_addr_q[h][g][31:0] <= {op_q.reg_wdata[31:RECORD_LSB], RECORD_LSB'(0)};
+              record_addr_q[h][g][REG_DATA_W-1:0] <= {
+                op_q.reg_wdata[REG_DATA_W-1:RECORD_ADDR_LSB], RECORD_ADDR_LSB'(0)
+              };
             end
             if (op_grp_reg == HREG_GRP_RECORD_HI[GRP_REG_W-1:0]) begin
-              record_addr_q[h][g][HOST_ADDR_W-1:32] <= op_q.reg_wdata;
+              record_addr_q[h][g][HOST_ADDR_W-1:REG_DATA_W] <= op_q.reg_wdata;
             end
             if (op_grp_reg == HREG_GRP_COALESCE[GRP_REG_W-1:0]) begin
               coalesce_q[h][g] <= op_q.reg_wdata[COALESCE_W-1:0];

@@ -139,7 +139,7 @@ module gdv_top
     input  logic [  APB_ADDR_W-1:0] apb_paddr,
     input  logic [  APB_DATA_W-1:0] apb_pwdata,
     input  logic [APB_DATA_W/8-1:0] apb_pstrb,
-    input  logic [             2:0] apb_pprot,
+    input  logic [  APB_PROT_W-1:0] apb_pprot,
     output logic                    apb_pready,
     output logic [  APB_DATA_W-1:0] apb_prdata,
     output logic                    apb_pslverr
