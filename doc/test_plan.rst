@@ -403,8 +403,8 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
    * - perf_small_reads
      - Back-to-back 32-byte reads (one host beat each) through window 0 with up to 80 queued per host, four AXI IDs
        in turn, RREADY always high and memory R latency fixed at 20 cycles, so that the 64 read slots do not set the
-       rate. Host 0 alone, then all four hosts, each over 20,000 cycles after 5,000 cycles of warm-up. Every read
-       must return the data the model predicts.
+       rate. Host 0 alone, then all four hosts, then host 0 alone on one AXI ID, each over 20,000 cycles after 5,000
+       cycles of warm-up. Every read must return the data the model predicts.
      - Host R beats per cycle of each host and memory R beats per cycle reported, no target
 
 Cover points

@@ -940,8 +940,8 @@ std::string test_perf_reads_two(TestRun& run) {
   return env.error();
 }
 
-// back-to-back single-beat reads from the first active hosts, R beats per cycle of each
-std::string small_read_rates(TestRun& run, int active, uint64_t cycles, std::array<double, kHosts>& rates,
+// back-to-back single-beat reads from the first active hosts on ids AXI IDs in turn, R beats per cycle of each
+std::string small_read_rates(TestRun& run, int active, uint32_t ids, uint64_t cycles, std::array<double, kHosts>& rates,
                              double& memory_rate) {
   Env env(run.seed, run.argc, run.argv);
   // A short fixed memory latency keeps the host's 64 read slots from setting the rate, so the figure is that
@@ -969,7 +969,7 @@ std::string small_read_rates(TestRun& run, int active, uint64_t cycles, std::arr
                   reads.end());
       while (env.host[host]->outstanding() < kQueued) {
         const uint64_t addr = window_base(host, 0) + (next[host] % 2048) * 32;
-        reads.push_back(env.host_read(host, static_cast<uint32_t>(next[host] % 4), addr, 32, 2));
+        reads.push_back(env.host_read(host, static_cast<uint32_t>(next[host] % ids), addr, 32, 2));
         ++next[host];
       }
     }
@@ -996,12 +996,14 @@ std::string small_read_rates(TestRun& run, int active, uint64_t cycles, std::arr
 std::string test_perf_small_reads(TestRun& run) {
   const uint64_t cycles = 20000;
   std::string failure;
-  for (int active : {1, kHosts}) {
+  const std::array<std::pair<int, uint32_t>, 3> configs = {{{1, 4}, {kHosts, 4}, {1, 1}}};
+  for (const auto& [active, ids] : configs) {
     std::array<double, kHosts> rates{};
     double memory_rate = 0.0;
-    const std::string result = small_read_rates(run, active, cycles, rates, memory_rate);
+    const std::string result = small_read_rates(run, active, ids, cycles, rates, memory_rate);
     std::string figure = "host R beats per cycle with " + std::to_string(active) +
-                         (active == 1 ? " host" : " hosts") + " reading 32 bytes back-to-back:";
+                         (active == 1 ? " host" : " hosts") + " reading 32 bytes back-to-back on " +
+                         std::to_string(ids) + (ids == 1 ? " ID:" : " IDs:");
     double total = 0.0;
     for (int host = 0; host < active; ++host) {
       figure += " host" + std::to_string(host) + " " + format("%.3f", rates[host]);
