@@ -1119,7 +1119,8 @@ Limits
        8 and never holds more than 64.
    * - Read data
      - Memory delivers two host beats per cycle in total, so with four hosts reading each host port receives half a beat
-       per cycle.
+       per cycle. A read slot behind an older slot of the same ID starts its return three cycles after that slot
+       started at the earliest, so 32-byte reads on one ID return at most one beat in three cycles.
    * - Read order slots
      - RD_SLOTS per host, counted as described in `Reads`_.
    * - Ordering point

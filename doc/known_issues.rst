@@ -16,24 +16,10 @@ Missed targets
      - Best figure and reason
    * - Timing margin after synthesis
      - Every path should meet 1,876 ps with at least 190 ps (10% of the period) to spare, because slack moves by about
-       100 ps between synthesis runs. After four passes of RTL fixes ``make synth`` gives +49 ps worst setup slack
-       with no failing endpoint, +6 ps by the layout estimate, and 495 endpoints under 190 ps, most of them in the
-       scheduler queues and the host ingress units. Every unit that was laid out met timing at both corners. The
-       figures of every pass are in the synthesis document.
-   * - Layout of the whole block
-     - The whole block (555,280 cells) did not finish within an hour on this machine. Placement took 25 minutes and
-       the run was stopped at 41 minutes during clock tree repair with 1 GB of memory left. The block is laid out
-       unit by unit at full size instead.
-   * - Layout of gdv_wr_tracker
-     - Six of the seven units pass (every net routed, no router violation, no negative setup or hold slack at WC and
-       BC). gdv_wr_tracker ends with router violations at the signal pins of the ``fakeregfile_128x64`` column whose
-       pin edge is 0.2 um from an M5 VSS strap: 9 with one short on an earlier revision, 365 with two shorts on this
-       one, so its timing was not extracted. The best run, with another placement seed on the earlier revision, left
-       6 violations and met timing (WC setup +32 ps, BC hold +34 ps). The macro placement or the power grid must keep
-       the pin edges clear of the straps.
-   * - One call of ``make pnr``
-     - The layout, equivalence and gate-level steps were run one at a time on this revision (``make pnr-unit`` per
-       unit, ``make equiv``, ``make gate``), not as one call of ``make pnr``.
+       100 ps between synthesis runs. ``make synth`` gives +36 ps worst setup slack with no failing endpoint, +4 ps
+       by the layout estimate, and 321 endpoints under 190 ps. The worst 121 start at the ``host_link_up`` input with
+       its full input budget and end in the outbound port's AW register and job queue. Every unit meets timing at
+       both corners after layout. The groups are listed in the synthesis document.
 
 Checks outside CI
 -----------------
@@ -47,8 +33,8 @@ Checks outside CI
    * - ``make synth``
      - Synthesis of the full design takes about six minutes and 2 GB. It is run by hand before a release.
    * - ``make pnr``
-     - Layout of the seven units, each with its own synthesis, takes about an hour on this machine, and the
-       equivalence check and the gate-level test that it runs afterwards about a quarter of an hour.
+     - Layout of the seven units, each with its own synthesis, then the equivalence check and the gate-level test,
+       takes about 21 minutes on eight cores and needs about 20 GB of disk. It is run by hand before a release.
    * - ``make model``
      - The protocol models run outside CI by design. The flush model with two clears takes about eight minutes and
        is run by hand after a change to the clear rules.
@@ -65,30 +51,21 @@ Weaknesses
 
    * - Item
      - Description
-   * - Small reads
-     - The read return leaves one idle cycle between read slots, so 32-byte reads, register reads and FLUSH_SYNC
-       answers return at most half a beat per cycle on one host port, even with one host active.
-   * - ``hin_wready`` path
-     - ``hin_wready`` depends combinationally on the W buffer's write arbiter, which spans the four hosts. The path
-       meets timing in synthesis, but it ends at a port with an output budget and is deeper than the other READY
-       paths.
-   * - Bounded proofs
-     - The proof of the read side of the ordering point is bounded at depth 12, and the proof of the flush records at
-       depth 8. The read-side invariants are checked in simulation only.
-   * - Coverage waiver
-     - The default arm of the MSI-X field decode (``gdv_regs_host.sv``, line 241) is waived as unreachable, but the
-       coverage run reports it hit once per test in host 0. The cause has not been traced.
+   * - Small reads on one ID
+     - A read slot that waits behind an older slot of the same AXI ID is picked three cycles after that slot's pick
+       at the earliest. One host issuing 32-byte reads back to back on one ID gets 0.333 R beats per cycle
+       (``perf_small_reads``), against 1.000 on four IDs. By the same bound, 64-byte reads on one ID return at most
+       two beats in three cycles, and reads of 96 bytes or more are not slowed. These two figures were not measured.
+   * - Bounded proof
+     - The proof of the flush records is bounded at depth 8 (``flush_records``). Its properties compare 16-bit
+       sequence numbers over half their range, and FLUSH_SYNC and stale flushes can keep completing while a record
+       waits for the outbound port, so after 32,768 such completions a property no longer holds in a reachable
+       state and cannot be made inductive. Depth 10 ran past eight minutes.
    * - Scoreboard sequence wrap
-     - The scoreboard matches a record to the oldest flush with its sequence number, so more than 65,536 flushes of
-       one group with no record between them would be matched wrongly. No test does this.
-   * - Flush unit testbench
-     - Its per-cycle task is expanded at about 140 call sites, which makes the coverage build of that testbench
-       large, so the coverage build turns off gate optimization for it.
-   * - RTL style
-     - About 20 comments are capitalized sentences, several widths and fields in ``gdv_regs_host``, ``gdv_regs_apb``
-       and ``gdv_outbound_port`` are literal numbers, ``gdv_mem_sched`` has an unused ``host_link_up`` input and
-       ``gdv_host_ingress`` an unused ``HOST`` parameter, and pipeline stages are marked by prefixes in some units
-       and suffixes in others.
-   * - Protocol model counterexamples
-     - The counterexamples of the protocol models became directed cases in the unit testbenches, not files in
-       ``dv/tests/cases``.
+     - A record whose sequence number matches two completed flushes of its group a full wrap apart (65,536
+       completed flushes with no record between them) is refused by the scoreboard and fails the test, because the
+       ports cannot tell the two apart. No test does this.
+   * - Coverage before reset
+     - The harness runs a few clock edges with random register values before it asserts reset, so a line or branch
+       can be counted as covered from that random state alone. The MSI-X field decode was one such case, and its
+       default arm has been removed.

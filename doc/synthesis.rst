@@ -12,7 +12,7 @@ Running
 
 ``make synth`` runs synthesis and writes the netlist, the log and the reports below to ``build/synth/``. The commands
 and the tool versions are kept in ``tools/`` (see its README). ``FLOW_HOME`` must name the OpenROAD flow scripts,
-whose ASAP7 platform supplies the libraries. A run takes about three minutes and 2 GB on eight threads.
+whose ASAP7 platform supplies the libraries. A run takes about six minutes and 2 GB on six threads.
 
 .. list-table::
    :header-rows: 1
@@ -122,39 +122,33 @@ Constraints
 Results
 -------
 
-Synthesis was run twice on the complete design. The first run found the failing paths below, which were then
-fixed in the RTL by registering decodes and picks, holding queue heads in registers and precomputing flags, and
-the second run meets the clock.
+The figures below are those of one run of ``make synth`` on the RTL of this revision.
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 24 24
+   :widths: 60 40
 
    * - Result
-     - First run
-     - Second run
+     - Value
    * - Worst setup slack, netlist timed with fan-out wire loads and no buffering
-     - -196 ps
-     - +37 ps
+     - +36 ps
    * - Total negative slack, same timing
-     - -170,804 ps over 3,713 endpoints
      - 0
    * - Worst setup slack, with layout buffers and clock tree estimated
-     - +1 ps
-     - +6 ps
+     - +4 ps
+   * - Endpoints with a slack under 190 ps
+     - 321
    * - Cells, of which registers
-     - 542,756, 118,572
-     - 556,472, 121,296
+     - 573,412, 125,476
    * - Cell area including macros
-     - 94,399 um2
-     - 96,361 um2
+     - 99,204 um2
 
 The netlist timing leaves nets of high fan-out unbuffered, because the router repairs them, and so it is pessimistic.
-The estimate buffers them and adds a clock tree. The worst path of the second run goes from the flush rings'
-completed sequence (``u_flush/.../u_ring/seq_done_q``) to the coalescing batch timer (``u_batch/timer_q``). Slack
-moves by up to about 100 ps between runs, because synthesis spends spare time on area.
+The estimate buffers them and adds a clock tree. Its latest path runs from the ingress stream output
+(``u_stream/out_q``) to the held-read counter of the tracker (``u_held_reads/count_ahead_q``). Slack moves by up to
+about 100 ps between runs, because synthesis spends spare time on area.
 
-.. list-table:: Area by unit, second run
+.. list-table:: Area by unit
    :header-rows: 1
    :widths: 40 15 20 25
 
@@ -164,245 +158,80 @@ moves by up to about 100 ps between runs, because synthesis spends spare time on
      - Area (um2)
    * - gdv_resp_route
      - 1
-     - 163,972
-     - 35,479
+     - 165,211
+     - 35,545
    * - gdv_wr_tracker
      - 1
-     - 144,717
-     - 22,194
+     - 144,695
+     - 22,667
    * - gdv_regs
      - 1
-     - 63,652
-     - 11,043
+     - 64,413
+     - 11,158
    * - gdv_host_ingress
      - 4
-     - 60,405
-     - 9,409
-   * - gdv_outbound
-     - 1
-     - 46,410
-     - 6,763
+     - 67,812
+     - 10,699
    * - gdv_mem_sched
      - 1
-     - 29,363
-     - 6,520
+     - 32,255
+     - 6,971
+   * - gdv_outbound
+     - 1
+     - 46,172
+     - 6,746
    * - gdv_flush
      - 1
-     - 23,091
-     - 3,560
+     - 25,438
+     - 3,880
    * - top level and reset synchronizer
      - 1
-     - 24,862
-     - 1,394
-
-Failing paths of the first run
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 14 56
-
-   * - Path
-     - Slack
-     - Fix
-   * - Read buffer status select after the bank arbiter
-     - -196 ps
-     - The granted row is registered with the macro read and the status is selected a cycle later
-   * - Read return pick over 64 slots
-     - -162 ps
-     - The pick is registered as a one-hot and the slot fields are selected by AND-OR
-   * - APB address decode to the window registers
-     - -106 ps
-     - The decode is registered in the setup phase, and reads take one wait state
-   * - Memory AW issue into the W buffer ring counters
-     - -99 ps
-     - Queue heads are held in registers and the grant selects precomputed sums
-   * - Ordering-point admission through the reservation sums
-     - -92 ps
-     - Admission flags are kept in registers that already count the segment in stage 2
-   * - W buffer read address into the macro pins
-     - -63 ps
-     - The read address runs from a register of its own
-   * - Scheduler weights into the deficit compare
-     - -55 ps
-     - The quantum and refill limit are registered
-   * - Tracker free list behind the retire head
-     - -51 ps
-     - The head's mark and link move with the head, and frees enter the list a cycle later
-   * - Outbound window lookup
-     - -51 ps
-     - The size is stored as a mask, and the compare is made when the request arrives
-   * - Fault event counters
-     - -28 ps
-     - The events are registered before the saturating increments
+     - 27,416
+     - 1,538
 
 Timing margin
 ~~~~~~~~~~~~~
 
 Because slack moves by up to about 100 ps between runs, a path that meets the clock by less than 10% of the period
 (190 ps) after synthesis is treated as failing and fixed in the RTL. The clock is not relaxed, and the constraints
-still hold no timing exception. The figures below come from five runs of ``make synth`` on the full design: the RTL
-before this work and after each of four sets of fixes. In the first three runs the count of endpoints under 190 ps
-was read from an endpoint report with that bound, taken in the same runs. The target now writes that report itself
-(``margin.rpt``).
+still hold no timing exception. Four passes of RTL fixes took the count of such endpoints from 2,027 to 495. They
+register decodes and picks, hold queue heads in registers, keep precomputed sums and payment flags in the deficit
+arbiters, form both steps of a counter ahead of a late select, and let queue storage take push data in every cycle.
+Taking the host W ready from the host's own registers, in this revision, removed the W buffer arbiter's paths into
+the ingress, and the count now stands at 321.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 15 15 15 15 16
-
-   * - Result
-     - Before
-     - First pass
-     - Second pass
-     - Third pass
-     - Fourth pass
-   * - Worst setup slack after synthesis
-     - -129 ps
-     - -158 ps
-     - -37 ps
-     - +74 ps
-     - +49 ps
-   * - Total negative slack after synthesis
-     - -4,243 ps over 132 endpoints
-     - -730 ps over 16 endpoints
-     - -37 ps over 1 endpoint
-     - none
-     - none
-   * - Worst setup slack by the layout estimate
-     - +21 ps
-     - +6 ps
-     - +10 ps
-     - +10 ps
-     - +6 ps
-   * - Endpoints with a slack under 190 ps
-     - 2,027
-     - 2,843
-     - 2,196
-     - 872
-     - 495
-   * - Cells and cell area including macros
-     - 557,863 and 96,949 um2
-     - 559,348 and 97,225 um2
-     - 559,056 and 97,217 um2
-     - 561,543 and 97,591 um2
-     - 566,315 and 98,034 um2
-
-.. list-table:: Paths fixed
-   :header-rows: 1
-   :widths: 34 12 54
-
-   * - Path
-     - Slack before
-     - Fix
-   * - Memory AW arbitration (``u_aw_drr/deficit_q``) into the W queue and the AW queue heads
-     - -129 ps
-     - The refilled deficit (deficit plus quantum) is held in a register, so no adder precedes the payment compares.
-       The next deficit and sum are picked from finished values by AND-OR selects. The W queue takes an issued
-       segment one cycle after its grant, and the registered segment counts toward the W queue limit. A queue head
-       loads on every pop, whether or not data follows.
-   * - Flush ring completion (``u_ring/seq_done_q``) into the coalescing batch timer and record
-     - -81 ps
-     - The ring registers the state of the head it will hold in the next cycle (ready, stale, epoch error, entry and
-       sequence), and the batch forms its outcomes with and without a join, which then only selects. A flush
-       therefore completes one cycle after its epoch goes idle.
-   * - Firmware W route (``u_fw/u_route/rd_ptr_q``) into the host port W register
-     - -44 ps
-     - The route queue holds its head in a register.
-   * - Register queue of a host (``u_host/u_queue/rd_ptr_q``) into the fault queue and the register response
-     - +52 ps in the first pass
-     - The register queue holds its head in a register.
-   * - Read return entry (``u_return/queue_rd_ptr_q``) into the R data register
-     - +16 ps
-     - The data of a stale beat is cleared behind the R data register, from a stale flag loaded with it.
-   * - Host link state into the flush ring head and clear registers
-     - +90 ps in the first pass
-     - The ring takes the link state from its registered stale mark, one cycle late. A flush that completes in the
-       first cycle of a link-down still writes no record and sends no answer, because the batch and the response
-       port drop it.
-
-These changes add one cycle to the flush latency. With GRP_COALESCE 0 and the outbound master idle, perf_flush_latency
-measured the record AW 6 cycles and the FLUSH_SYNC R 9 cycles after the last covered memory B.
-
-.. list-table:: Endpoints under 190 ps after the second pass
+.. list-table:: Endpoints under 190 ps, this revision
    :header-rows: 1
    :widths: 60 20 20
 
    * - Start and end registers
      - Endpoints
      - Worst slack
-   * - Firmware R of one host port (``fake_r_valid_q``) into the read count of another (``rd_outstanding_q``)
+   * - Host link state (``host_link_up`` input) into the outbound port's AW register and job queue
+     - 121
+     - +36 ps
+   * - Read order pick (``u_order/picked_q``) into the one-hot pick register
+     - 7
+     - +49 ps
+   * - Window enables (``u_apb/win_en_q``) into the ingress window busy counts
+     - 34
+     - +94 ps
+   * - Response B register (``u_route/b_q``) into the write order links
      - 6
-     - -37 ps
-   * - Tracker stage 2 (``s2_seg_q``) into the AR queue entries (``u_ar_queue/body_q``)
-     - 1,540
-     - +11 ps
-   * - AR queue head through the read arbitration into the AR queue head and pointers
-     - 96
-     - +24 ps
-   * - Outbound lookup issue register (``u_rd_lookup/issue_q``, ``u_wr_lookup/issue_q``) into the lookup entries
-     - 194
-     - +72 ps
-   * - Read tracker free list pushes (``u_rd_pool/push_valid_q``) into the list
-     - 14
-     - +110 ps
-   * - W buffer write arbiter (``u_wbuf/u_arb/credit_q``) into the ingress W path and stream
-     - 10
-     - +129 ps
-   * - AW queue head through the write arbitration into the W issue register and memory AW register
-     - 5
-     - +135 ps
-   * - Window and outbound enables (``u_apb/win_en_q``, ``u_apb/out_en_q``) into ingress and outbound lookup
-     - 37
-     - +140 ps
-   * - Host link state into the register response, the batch record and the ingress W path
-     - 291
-     - +144 ps
-   * - Write order tracker state (``u_wr_order/inflight_q``) into its links
-     - 3
-     - +177 ps
+     - +114 ps
+   * - Tracker stage 2 host (``host_s2_q``) into the line table counters
+     - 97
+     - +127 ps
+   * - Outbound B queue pointer into the write lookup entry count
+     - 1
+     - +156 ps
+   * - AR queue head of one host into the AR queue heads of the others
+     - 55
+     - +167 ps
 
-The latest path by the layout estimate after the second pass runs from the ingress stream output
-(``u_stream/out_q``) to the held-read counter of the tracker (``u_held_reads/count_ahead_q``), with 10 ps to spare.
-
-.. list-table:: Paths fixed in the third pass
-   :header-rows: 1
-   :widths: 34 12 54
-
-   * - Path
-     - Slack before
-     - Fix
-   * - Firmware R of one host port into the read count of another
-     - -37 ps
-     - The firmware R merge forms its load from the requests rather than from the arbiter's grant. The read count
-       of a host port forms both steps from its register, and the R ready only selects one.
-   * - Tracker stage 2 into the AR queue entries
-     - +11 ps
-     - The scheduler queue has one body slot more than it can hold, and the free slot under the write pointer
-       takes the push data in every cycle. No push or pop reaches a storage write enable.
-   * - AR queue head through the read arbitration into the AR queue head and pointers
-     - +24 ps, then -18 ps
-     - The arbiter registers, for every possible cost, whether the deficit and the refilled deficit can pay it. The
-       head cost then selects a registered result instead of starting a compare. Every push moves the write
-       pointer of a scheduler queue, so the pop reaches only the read pointer.
-   * - Outbound lookup issue register into the lookup entries
-     - +72 ps
-     - The window ring of each id writes its free slot in every cycle, and the entry counts form both steps ahead
-       of the issue and the completion.
-
-None of these changes moves a cycle at the ports. A run between the two last sets of fixes (-18 ps, -321 ps over 28
-endpoints, 691 endpoints under 190 ps) showed the AR queue head path as the worst once the other three were fixed.
-After the third pass the worst endpoint after synthesis is the read tracker free list (``u_rd_pool/push_valid_q``
-into ``list_q``, +74 ps). The count of 872 includes paths that earlier runs placed above 190 ps, for example the
-read return entry into the R data register (228 endpoints, +160 ps) and the APB window registers (256 endpoints,
-+188 ps), because synthesis slack moves between runs. The outbound write lookup issue register into itself stays at
-+154 ps (67 endpoints). The latest path by the layout estimate is the same as after the second pass, with 10 ps to
-spare.
-
-The read slots were then made to return out of order, and a run on that RTL gave -35 ps at the read tracker free list
-(7 endpoints, 3,069 under 190 ps). The fourth pass works out a freed tracker's list slot when the free is registered,
-so no adder sits ahead of the list entry enables. The fourth-pass run is of the RTL of this revision. Its worst
-endpoint is the AW queue head of a host (``u_sched/g_host[1].u_aw_queue/head_q``, +49 ps), and 285 of the 495
-endpoints under 190 ps are in the scheduler and 171 in the host ingress units.
+The worst group starts at an input port with the full 375 ps input budget and runs through the outbound port's
+link-down handling. Registering ``host_link_up`` at the top level would remove it, but would move the link-down
+cycle at every port, which the specification fixes.
 
 Equivalence and gate level
 --------------------------
@@ -421,17 +250,16 @@ to one, because synthesis may merge, copy or remove them. An unknown value in th
 it takes. A unit passes only on a proof. A difference, a refused input, or a search still open after an hour
 (``EQUIV_WALL``, in seconds) fails the target.
 
-The units are proved one at a time (gdv_host_ingress, gdv_wr_tracker, gdv_flush, gdv_mem_sched, gdv_resp_route,
-gdv_outbound and gdv_regs), and the list can be changed with ``EQUIV_UNITS``. gdv_host_ingress is proved with
-``HOST`` at its default of 0, as the layout builds it.
+The units are proved separately, two at a time (``EQUIV_JOBS``), and the list can be changed with ``EQUIV_UNITS``.
+A proof of the whole block as one unit (557,038 cells) ended after 34 minutes without an answer, because no partner
+was found for the registers of the reset synchronizer and 4,780 others.
 
 Synthesis for the check keeps every register in the polarity of the RTL and writes the design at its inner stages,
 which guide the search (``SYNTH_SAME_POLARITY=1`` and ``SYNTH_STAGES``). Without other input, ``make equiv``
 synthesizes each unit in this way and proves the result. The layout passes its routed netlists in ``PNR_NETLISTS``, a
 list of unit=path pairs, and the stages of the synthesis behind each one in ``PNR_STAGES``, a list of unit=folder
-pairs. That synthesis must have been run with both settings, or the proof will likely stay open. Netlist and reference
-are made from one copy of ``rtl/``, taken when the check of a unit starts, because the sources may change during a
-long run. Each unit leaves one line in ``build/equiv/results/``.
+pairs. Netlist and reference are made from one copy of ``rtl/``, taken when the check of a unit starts, because the
+sources may change during a long run. Each unit leaves one line in ``build/equiv/results/``.
 
 Gate level
 ~~~~~~~~~~
@@ -460,90 +288,25 @@ harness needs no wrapper. Two checks are run.
      - The test passes against the reference model. It writes a 4 KiB record through window 1, requests a flush of
        group 1, checks the record and the message, and then checks an empty flush behind it.
 
-Results
-~~~~~~~
-
-The figures below come from one run of ``make equiv`` and one of ``make gate`` on synthesized netlists, with proofs on
-two threads. Other jobs shared the machine, so the wall times are upper figures. No routed netlist has been checked
-yet. A proof of the whole block as one unit (557,038 cells, four threads) ended after 34 minutes without an answer,
-because no partner was found for the registers of the reset synchronizer and 4,780 others, so the units are proved
-one at a time.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 18 14 18 20
-
-   * - Check
-     - Netlist
-     - Cells
-     - Result
-     - Wall time
-   * - Equivalence, gdv_host_ingress
-     - Synthesized
-     - 17,984
-     - Proved
-     - 32 s
-   * - Equivalence, gdv_wr_tracker
-     - Synthesized
-     - 139,992
-     - Proved
-     - 326 s
-   * - Equivalence, gdv_flush
-     - Synthesized
-     - 25,432
-     - Proved
-     - 40 s
-   * - Equivalence, gdv_mem_sched
-     - Synthesized
-     - 31,649
-     - Proved
-     - 56 s
-   * - Equivalence, gdv_resp_route
-     - Synthesized
-     - 167,493
-     - Proved
-     - 355 s
-   * - Equivalence, gdv_outbound
-     - Synthesized
-     - 47,840
-     - Proved
-     - 67 s
-   * - Equivalence, gdv_regs
-     - Synthesized
-     - 72,660
-     - Proved
-     - 264 s
-   * - Reset from unknown values
-     - Synthesized, whole block
-     - 562,591
-     - Passed
-     - 22 s
-   * - ``flush_record``, seed 1
-     - Synthesized, whole block
-     - 562,591
-     - Passed
-     - 3 s, after a build of 148 s
-
-``make equiv`` took 24 minutes including the synthesis of every unit, and ``make gate`` took 9 minutes including 337
-s of synthesis. Each check was also seen to fail when it should. A netlist of gdv_flush with one AND2 cell changed to
-an OR2 was reported as different, and the reset testbench run on the RTL without asserting ``rst_n`` reported 12 of
-the 22 control ports as unknown.
+Each check was seen to fail when it should. A netlist of gdv_flush with one AND2 cell changed to an OR2 was reported
+as different, and the reset testbench run on the RTL without asserting ``rst_n`` reported 12 of the 22 control ports
+as unknown.
 
 Layout
 ------
 
 The synthesized netlist is placed and routed by the router under the stock OpenROAD flow scripts, on the ASAP7
 platform, with the flow's own synthesis skipped. ``make pnr`` synthesizes each layout top with every register in
-the polarity of the RTL, runs the flow to GDS in one call, prints the sign-off figures of the run and fails if any
-of them misses. It then runs ``make equiv`` and ``make gate`` on the routed netlists. It runs outside CI, and
+the polarity of the RTL, runs the flow to GDS in one call per unit, prints the sign-off figures of each run and fails
+if any of them misses. It then runs ``make equiv`` and ``make gate`` on the routed netlists. It runs outside CI, and
 ``FLOW_HOME`` must name the flow scripts.
 
-The block is laid out unit by unit. The whole block (555,280 cells) was run first on four cores with a one-hour
-limit, and was stopped after 41 minutes in clock tree synthesis, with placement alone having taken 25 minutes.
-Each of the seven units (gdv_host_ingress, gdv_wr_tracker, gdv_flush, gdv_mem_sched, gdv_resp_route, gdv_outbound and
-gdv_regs) is now synthesized at full size as its own top and laid out from the same settings and constraints, so its
-ports take the budgets of the block's ports. The four host ingress instances are the same module, and one is laid
-out. The top-level glue and the reset synchronizer are not laid out alone.
+The block is laid out unit by unit, because it holds over half a million cells. A run of the whole block on four cores was stopped after 41 minutes in clock tree synthesis,
+with placement alone having taken 25 minutes. Each of the seven units (gdv_host_ingress, gdv_wr_tracker, gdv_flush,
+gdv_mem_sched, gdv_resp_route, gdv_outbound and gdv_regs) is synthesized at full size as its own top and laid out
+from the same settings and constraints, so its ports take the budgets of the block's ports. The four host ingress
+instances are the same module, and one is laid out. The top-level glue and the reset synchronizer are not laid out
+alone. Three units are laid out at a time (``PNR_JOBS``) on three cores each (``PNR_CORES``).
 
 Every file of a run is kept under ``build/pnr/<unit>/``.
 
@@ -566,14 +329,11 @@ Every file of a run is kept under ``build/pnr/<unit>/``.
    * - ``logs/asap7/<unit>/base/5_2_route.json``
      - Detailed router metrics, including the violations left after the last iteration
 
-The routed netlists are handed to the equivalence check and the gate-level test as ``PNR_NETLISTS``, a list of
-``<unit>=<path>`` pairs, and the synthesis stages as ``PNR_STAGES``.
-
 Settings
 ~~~~~~~~
 
 ``syn/config.mk`` holds the flow settings and uses only the flow's own variables. The layout reads the synthesis
-constraints in ``syn/gdv.sdc`` and three scripts hooked into the flow.
+constraints in ``syn/gdv.sdc`` and four scripts hooked into the flow.
 
 .. list-table::
    :header-rows: 1
@@ -591,7 +351,10 @@ constraints in ``syn/gdv.sdc`` and three scripts hooked into the flow.
    * - Pins
      - Every track of M4 and M6 (horizontal edges) and of M5 and M7 (vertical edges)
    * - Hold repair
-     - 10 ps margin at clock tree synthesis
+     - 20 ps margin at clock tree synthesis
+   * - ``syn/macro_tracks.tcl``
+     - After macro placement, moves each macro along x by less than half a track pitch, so that the centre of its
+       signal pins lies midway between two tracks of the layer above
    * - ``syn/untimed_reset.tcl``
      - Turns recovery and removal checks off at the floorplan and at global placement
    * - ``syn/reset_timing.tcl``
@@ -599,6 +362,11 @@ constraints in ``syn/gdv.sdc`` and three scripts hooked into the flow.
        delay
    * - ``syn/layout_report.tcl``
      - Writes ``6_signoff.rpt`` after the final report
+
+The macro pins sit on M4 at the macro edge, and the fakeregfile macros carry their own M4 power rails 0.048 um behind
+them. Where a track of M5 falls just inside the pin edge, the router drops its via onto the pin and the via's
+enclosure comes within spacing of those rails. gdv_wr_tracker left between 6 and 365 violations at such a column
+before the macros were moved, and 1,295 in a run that placed every pin edge 8 nm past a track on purpose.
 
 Reset pins are left untimed until placement has buffered the reset net, which reaches every register. Timed as one
 unbuffered net, it fails recovery by hundreds of nanoseconds at the floorplan, and the floorplan repair then upsizes
@@ -613,11 +381,11 @@ a corner or a figure is missing or cannot be read.
 Results
 ~~~~~~~
 
-Every unit was synthesized from the RTL as it stood at the time of its run and laid out once with the settings
-above. The routed cell count leaves out tap and filler cells and includes the buffers and the clock tree added by
-the flow. Slack is the worst over all paths at each corner after extraction. In every unit that reached sign-off,
-every net was routed and the detailed router left no violation. The flow times were taken on a shared machine
-under a heavy load, and are a guide only.
+One call of ``make pnr`` on the RTL of this revision took 21 minutes on eight cores and passed. Every unit was
+synthesized and laid out with the settings above. In every unit every net was routed and the detailed router left no
+violation. The routed cell count leaves out tap and filler cells and includes the buffers and the clock tree added by
+the flow. Slack is the worst over all paths at each corner after extraction. Each routed netlist was proved equal to
+the RTL of its unit.
 
 .. list-table:: Layout by unit
    :header-rows: 1
@@ -630,185 +398,78 @@ under a heavy load, and are a guide only.
      - WC hold (ps)
      - BC setup (ps)
      - BC hold (ps)
-     - Flow, min (cores)
-     - Result
+     - Flow (min)
+     - Equivalence (s)
    * - gdv_host_ingress
-     - 17,984
-     - 26,022
-     - 3,162
-     - +457
-     - +50
-     - +953
-     - +18
-     - 4.4 (2)
-     - Pass
+     - 21,293
+     - 29,518
+     - 3,637
+     - +480
+     - +75
+     - +926
+     - +29
+     - 1.7
+     - 8
    * - gdv_wr_tracker
-     - 139,992
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - 13.1 (4)
-     - Fail
+     - 137,055
+     - 153,972
+     - 23,333
+     - +98
+     - +52
+     - +654
+     - +34
+     - 10.4
+     - 64
    * - gdv_flush
      - 25,432
-     - 30,611
-     - 4,302
-     - +725
+     - 30,755
+     - 4,310
+     - +711
      - +67
-     - +930
-     - +25
-     - 4.5 (2)
-     - Pass
+     - +936
+     - +26
+     - 1.6
+     - 9
    * - gdv_mem_sched
-     - 33,256
-     - 55,557
-     - 9,025
-     - +241
-     - +44
-     - +761
-     - +24
-     - 14.1 (2)
-     - Pass
-   * - gdv_resp_route
-     - 167,493
-     - 221,097
-     - 40,795
-     - +251
-     - +73
-     - +928
-     - +11
-     - 23.8 (4)
-     - Pass
-   * - gdv_outbound
-     - 47,553
-     - 78,249
-     - 9,169
-     - +108
-     - +75
-     - +784
-     - +21
-     - 22.1 (2)
-     - Pass
-   * - gdv_regs
-     - 71,876
-     - 101,314
-     - 13,738
-     - +282
-     - +84
-     - +736
-     - +39
-     - 37.9 (2)
-     - Pass
-
-gdv_wr_tracker does not pass. The detailed router left 9 violations on M4 (one short to VSS, five metal spacing and
-three end-of-line spacing), all at signal pins beside VSS shapes on the pin edge of two ``fakeregfile_128x64``
-macros. Both macros stand in one column, whose pin edge lies 0.2 um from an M5 VSS strap, and the two macros of the
-other columns were routed cleanly. Extraction refused the short, so the flow stopped before the final report and no
-slack was measured. A further run with another seed for the flow (``OR_SEED`` 7) left 6 violations at the same
-column, without a short, and reached sign-off with every net routed and +32 ps worst setup slack at WC.
-
-Runs on this revision
----------------------
-
-The fourth timing pass and the change that returns read slots out of order came after the layout, equivalence and
-gate-level runs above, so every unit was laid out and checked again on the RTL of this revision, with the settings
-above and three cores a run on a machine that was otherwise lightly loaded. The synthesis figures of this revision are
-those of the fourth pass in the timing margin table.
-
-.. list-table:: Layout and equivalence by unit, this revision
-   :header-rows: 1
-
-   * - Unit
-     - Cells routed
-     - Area (um2)
-     - WC setup (ps)
-     - WC hold (ps)
-     - BC setup (ps)
-     - BC hold (ps)
-     - Flow, min
-     - Layout
-     - Equivalence
-   * - gdv_host_ingress
-     - 26,354
-     - 3,245
-     - +530
-     - +61
-     - +926
-     - +21
-     - 1.9
-     - Pass
-     - Routed netlist proved
-   * - gdv_wr_tracker
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
+     - 33,407
+     - 54,243
+     - 8,978
+     - +106
+     - +46
+     - +747
+     - +34
+     - 3.8
      - 13
-     - Fail
-     - Synthesized netlist proved
-   * - gdv_flush
-     - 30,611
-     - 4,302
-     - +725
-     - +67
-     - +930
-     - +25
-     - 1.9
-     - Pass
-     - Routed netlist proved
-   * - gdv_mem_sched
-     - 46,894
-     - 8,269
-     - +331
-     - +70
-     - +840
-     - +12
-     - 3.3
-     - Pass
-     - Routed netlist proved
    * - gdv_resp_route
-     - 220,742
-     - 40,577
-     - +218
-     - +53
-     - +916
-     - +7
-     - 14.5
-     - Pass
-     - Routed netlist proved
+     - 168,008
+     - 221,811
+     - 40,747
+     - +307
+     - +69
+     - +965
+     - +19
+     - 14.3
+     - 82
    * - gdv_outbound
-     - 78,669
-     - 9,214
-     - +214
-     - +62
-     - +827
-     - +18
-     - 4.8
-     - Pass
-     - Routed netlist proved
+     - 48,780
+     - 78,898
+     - 9,339
+     - +215
+     - +75
+     - +821
+     - +26
+     - 5.1
+     - 14
    * - gdv_regs
-     - 104,775
-     - 14,044
-     - +153
-     - +76
-     - +686
-     - +37
-     - 6.9
-     - Pass
-     - Routed netlist proved
+     - 72,763
+     - 104,597
+     - 14,109
+     - +163
+     - +80
+     - +696
+     - +35
+     - 7.8
+     - 74
 
-gdv_wr_tracker again ends with router violations, 365 on this revision (194 metal spacing, 79 end-of-line spacing and
-40 corner spacing on M4, and a few on M5 and V4, two of them shorts), around the same ``fakeregfile_128x64`` column.
-Extraction refused the shorts, so no slack was measured. The best run of this unit remains the one with ``OR_SEED`` 7
-above.
-
-``make gate`` on the netlist of the fourth-pass synthesis passed both checks: the reset from unknown values and
-``flush_record``.
-
-These runs called the steps of ``make pnr`` one at a time: ``make pnr-unit`` for each unit, ``make equiv`` with the
-routed netlists, and ``make gate``. One call of ``make pnr`` over the whole list has not been run.
+``make gate``, run by the same call on a fresh synthesis of the whole block, passed both checks: the reset from
+unknown values (14 s) and ``flush_record`` (1 s, after the build).

@@ -91,19 +91,22 @@ the synthesis, layout, equivalence and gate-level runs in full.
 | Throughput of hosts 1-3 with host 0's B held 50 us | lose at most 5% | gain 31.2% each | `make test` (perf_isolation) |
 | Record AW after the last covered B, outbound idle | at most 20 cycles | 6 cycles | `make test` (perf_flush_latency) |
 | FLUSH_SYNC R after the last covered B | at most 12 cycles | 9 cycles | `make test` (perf_flush_latency) |
-| Memory R utilization, four hosts reading 256-byte bursts | no target | 99.95% | `make test` (perf_reads) |
-| Memory R utilization, two hosts reading 256-byte bursts | no target | 94.77% | `make test` (perf_reads_two) |
-| Reads held by the line table, at 22.5% memory W load | no target | 16.89% (679 of 4,019 reads) | `make test` (perf_read_held) |
+| Memory R utilization, four hosts reading 256-byte bursts | no target | 99.94% | `make test` (perf_reads) |
+| Memory R utilization, two hosts reading 256-byte bursts | no target | 94.65% | `make test` (perf_reads_two) |
+| Host R beats per cycle, 32-byte reads back to back | no target | 1.000 for one host on four IDs, 0.250 each for four hosts, 0.333 for one host on one ID | `make test` (perf_small_reads) |
+| Reads held by the line table, at 22.4% memory W load | no target | 17.33% (705 of 4,067 reads) | `make test` (perf_read_held) |
 | Memory W utilization, 256-byte writes at offset 0xC0 | no target | 94.12% | `make test` (perf_unaligned) |
-| Lines and branches of `rtl/` | at least 90% each | 99.0% of lines, 98.8% of branches, every cover point and cover property reached | `make coverage` |
+| Lines and branches of `rtl/` | at least 90% each | 99.0% of lines, 98.8% of branches, every cover point and cover property reached, no waiver | `make coverage` |
 | Mutant rows killed or proved equivalent | every row | 28 killed, 2 proved equivalent, none waived | `make mutants`, `make mutant-equiv` |
-| Proofs at 2 hosts, 2 groups, 8 trackers | pass | 3 unbounded, 2 bounded (depths 12 and 8), all pass | `make formal` |
-| Worst setup slack at 1,876 ps, ASAP7 slow corner, after synthesis | no negative slack, 190 ps aimed for | +49 ps (+6 ps by the layout estimate), 495 endpoints under 190 ps | `make synth` |
-| Cells and area including RAM macros | none | 566,315 cells, 98,034 um2 | `make synth` |
-| Layout at WC and BC, unit by unit | every net routed, no router violation, no negative slack | 6 of 7 units pass (worst WC setup +153 ps, worst BC hold +7 ps), gdv_wr_tracker ends with router violations | `make pnr` (`make pnr-unit` per unit) |
-| Netlist equal to the RTL | proved | the 6 routed units and the synthesized gdv_wr_tracker proved | `make equiv` |
-| Synthesized block at gate level | flush_record passes, control outputs known after reset | both pass | `make gate` |
+| Proofs at 2 hosts, 2 groups, 8 trackers | pass | 4 unbounded, 1 bounded (depth 8), all pass | `make formal` |
+| Protocol models | no error, no deadlock | both pass | `make model` |
+| Worst setup slack at 1,876 ps, ASAP7 slow corner, after synthesis | no negative slack, 190 ps aimed for | +36 ps (+4 ps by the layout estimate), 321 endpoints under 190 ps | `make synth` |
+| Cells and area including RAM macros | none | 573,412 cells, 99,204 um2 | `make synth` |
+| Layout at WC and BC, unit by unit | every net routed, no router violation, no negative slack | all 7 units pass (worst WC setup +98 ps, worst BC hold +19 ps) | `make pnr` |
+| Routed netlist equal to the RTL | proved | all 7 units proved | `make pnr` (`make equiv`) |
+| Synthesized block at gate level | flush_record passes, control outputs known after reset | both pass | `make pnr` (`make gate`) |
 
-The block is not yet at release 1.0: the layout of gdv_wr_tracker fails, the whole block was not laid out in one
-piece, and 495 endpoints keep less than 190 ps of setup slack after synthesis. doc/known_issues.rst lists what is
-open.
+This revision is release 1.0. Every step above was run on its RTL: the CI targets on a clean clone with an empty
+home folder, and `make synth`, `make pnr` (one call), `make model` and `make mutant-equiv` by hand. The layout is
+made unit by unit, and the block was not laid out whole. 321 endpoints keep less than 190 ps of setup slack after
+synthesis, which is the one missed target. doc/known_issues.rst lists it with the weaknesses that remain.
