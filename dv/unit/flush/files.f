@@ -1,1 +1,2 @@
+../gdv_case_pkg.sv
 tb_gdv_flush.sv

@@ -1,5 +1,6 @@
 module tb_gdv_flush;
   import gdv_pkg::*;
+  import gdv_case_pkg::*;
 
   localparam int unsigned MAX_ERRORS = 10;
   localparam int unsigned CYCLE_LIMIT = 3_000_000;
@@ -1050,50 +1051,6 @@ module tb_gdv_flush;
     endcase
   endfunction
 
-  // words of a line up to its comment
-  function automatic void split_words(input string text, ref string words[$]);
-    int first;
-    words.delete();
-    first = -1;
-    for (int i = 0; i <= text.len(); i++) begin
-      byte c;
-      bit  comment;
-      c       = (i < text.len()) ? text.getc(i) : 8'h0a;
-      comment = c == "#";
-      if (comment || (c == " ") || (c == "\t") || (c == "\n") || (c == "\r")) begin
-        if (first >= 0) begin
-          words.push_back(text.substr(first, i - 1));
-        end
-        first = -1;
-      end else if (first < 0) begin
-        first = i;
-      end
-      if (comment) begin
-        break;
-      end
-    end
-  endfunction
-
-  function automatic bit parse_number(input string text, output int value);
-    bit hex;
-    int first;
-    value = 0;
-    hex   = (text.len() > 2) && (text.substr(0, 1) == "0x");
-    first = hex ? 2 : 0;
-    if ((text.len() == first) || (text.len() - first > (hex ? 8 : 9))) begin
-      return 1'b0;
-    end
-    for (int i = first; i < text.len(); i++) begin
-      byte c;
-      c = text.getc(i);
-      if (!(((c >= "0") && (c <= "9")) || (hex && (c >= "a") && (c <= "f")))) begin
-        return 1'b0;
-      end
-    end
-    value = hex ? int'(text.substr(2, text.len() - 1).atohex()) : text.atoi();
-    return value >= 0;
-  endfunction
-
   function automatic bit parse_argument(input string form, input string text, output int value);
     value = 0;
     case (form)
@@ -1188,35 +1145,26 @@ module tb_gdv_flush;
 
   task automatic load_case(input string name, ref command_t script[$], output bit ok);
     string path;
-    string text;
-    int    fd;
-    int    line;
+    string lines[$];
+    string places[$];
     bit    stated;
-    ok   = 1'b1;
     path = {case_dir, "/", name, ".case"};
-    fd   = $fopen(path, "r");
-    if (fd == 0) begin
+    ok   = read_case(path, lines, places);
+    if (!ok) begin
       fail($sformatf("case file %s not found", path));
-      ok = 1'b0;
       return;
     end
-    line   = 0;
     stated = 1'b0;
-    while ($fgets(text, fd) > 0) begin
+    foreach (lines[i]) begin
       int count;
-      line++;
-      if (text.getc(text.len() - 1) == "\n") begin
-        text = text.substr(0, text.len() - 2);
-      end
       count = script.size();
-      if (!parse_line(text, $sformatf("%s:%0d", path, line), script)) begin
-        fail($sformatf("%s:%0d: cannot parse '%s'", path, line, text));
+      if (!parse_line(lines[i], places[i], script)) begin
+        fail($sformatf("%s: cannot parse '%s'", places[i], lines[i]));
         ok = 1'b0;
       end else if ((script.size() > count) && (script[$].kind >= CMD_EXPECT_DONE)) begin
         stated = 1'b1;
       end
     end
-    $fclose(fd);
     if (!stated) begin
       fail($sformatf("%s states no expected outcome", path));
       ok = 1'b0;

@@ -1,5 +1,6 @@
 module tb_gdv_wr_tracker;
   import gdv_pkg::*;
+  import gdv_case_pkg::*;
 
   localparam int unsigned AW_DEPTH = 8;
   localparam int unsigned AR_DEPTH = 8;
@@ -946,44 +947,6 @@ module tb_gdv_wr_tracker;
     endcase
   endfunction
 
-  // words of a line up to its comment
-  function automatic void split_words(input string text, ref string words[$]);
-    int first;
-    words.delete();
-    first = -1;
-    for (int i = 0; i <= text.len(); i++) begin
-      byte c;
-      bit  comment;
-      c       = (i < text.len()) ? text.getc(i) : 8'h0a;
-      comment = c == "#";
-      if (comment || (c == " ") || (c == "\t") || (c == "\n") || (c == "\r")) begin
-        if (first >= 0) begin
-          words.push_back(text.substr(first, i - 1));
-        end
-        first = -1;
-      end else if (first < 0) begin
-        first = i;
-      end
-      if (comment) begin
-        break;
-      end
-    end
-  endfunction
-
-  function automatic bit parse_number(input string text, output int value);
-    value = 0;
-    if ((text.len() == 0) || (text.len() > 9)) begin
-      return 1'b0;
-    end
-    for (int i = 0; i < text.len(); i++) begin
-      if ((text.getc(i) < "0") || (text.getc(i) > "9")) begin
-        return 1'b0;
-      end
-    end
-    value = text.atoi();
-    return 1'b1;
-  endfunction
-
   // a star block is drawn at random for each segment
   function automatic bit parse_argument(input string form, input string text, output int value);
     value = 0;
@@ -1066,36 +1029,28 @@ module tb_gdv_wr_tracker;
   // a repeat block holds no other repeat
   task automatic load_case(input string name, ref command_t script[$], output bit ok);
     string path;
-    string text;
-    int    fd;
-    int    line;
+    string lines[$];
+    string places[$];
     bit    stated;
     bit    open_loop;
-    ok = 1'b1;
     script.delete();
     path = {case_dir, "/", name, ".case"};
-    fd   = $fopen(path, "r");
-    if (fd == 0) begin
+    ok   = read_case(path, lines, places);
+    if (!ok) begin
       fail($sformatf("case file %s not found", path));
-      ok = 1'b0;
       return;
     end
-    line      = 0;
     stated    = 1'b0;
     open_loop = 1'b0;
-    while ($fgets(text, fd) > 0) begin
+    foreach (lines[i]) begin
       int count;
-      line++;
-      if (text.getc(text.len() - 1) == "\n") begin
-        text = text.substr(0, text.len() - 2);
-      end
       count = script.size();
-      if (!parse_line(text, $sformatf("%s:%0d", path, line), script)) begin
-        fail($sformatf("%s:%0d: cannot parse '%s'", path, line, text));
+      if (!parse_line(lines[i], places[i], script)) begin
+        fail($sformatf("%s: cannot parse '%s'", places[i], lines[i]));
         ok = 1'b0;
       end else if (script.size() > count) begin
         if ((script[$].kind == CMD_REPEAT && open_loop) || (script[$].kind == CMD_END && !open_loop)) begin
-          fail($sformatf("%s:%0d: unbalanced repeat", path, line));
+          fail($sformatf("%s: unbalanced repeat", places[i]));
           ok = 1'b0;
         end
         if (script[$].kind inside {CMD_REPEAT, CMD_END}) begin
@@ -1106,7 +1061,6 @@ module tb_gdv_wr_tracker;
         end
       end
     end
-    $fclose(fd);
     if (open_loop) begin
       fail($sformatf("%s: repeat without end", path));
       ok = 1'b0;
