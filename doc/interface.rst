@@ -1088,6 +1088,126 @@ cycle itself is cleared by that reset.
 Host h is accepted again from the cycle after ``host_link_up[h]`` rises. A transfer whose handshake falls in the rise
 cycle is still answered as during the link-down.
 
+Quiesce and status
+------------------
+
+The power-loss drain sequencer stops the hosts through a four-phase quiesce handshake and reads the flush state of
+every host and group through a status port. Both are synchronous to ``clk``. The sequencer itself is described in the
+drain sequencer specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 50
+
+   * - Signal
+     - Direction
+     - Width
+     - Meaning
+   * - ``drain_bridge_quiesce_req``
+     - in
+     - 1
+     - Quiesce request, driven from a register of the sequencer
+   * - ``bridge_drain_quiesce_ack``
+     - out
+     - 1
+     - Quiesce acknowledge, a register
+   * - ``drain_bridge_status_host``, ``drain_bridge_status_group``
+     - in
+     - 2, 2
+     - Host and group whose status is read
+   * - ``bridge_drain_status``
+     - out
+     - 43
+     - Status of that host and group, fields below
+
+Quiesce
+~~~~~~~
+
+Let cycle t be the first cycle in which ``drain_bridge_quiesce_req`` is high. The bridge registers the request, and
+from cycle t+1 for as long as the registered request is high, ``hin_awready`` and ``hin_arready`` are low on every
+host, whatever the state of its link. Cycle t+1 is the drain point. An AW or AR handshake in cycle t or earlier is
+accepted and handled as usual, and no AW or AR handshake completes from the drain point until the request falls.
+W beats of writes accepted before the drain point are still taken, and B and R responses, register operations,
+flushes, held reads, records, MSI-X messages and firmware outbound traffic go on as before.
+
+The bridge is quiescent when every host write and register operation accepted before the drain point has been
+performed, and every flush that has been given a sequence number has completed. In detail, every one of these holds:
+
+* no ingress holds a request in its lookup, a write whose W beats are not all accepted, or a request in its ordered
+  stream, and the ordering point holds no request in its pipeline;
+* every write tracker is free, so every memory write has received its B or been dropped at a link-down;
+* the W buffer is empty and no memory AW or W is waiting to be issued;
+* every host's register queue is empty;
+* every flush ring is empty.
+
+Reads in flight, read data waiting for a host, held reads, records and MSI-X messages waiting for the outbound port,
+coalescing timers and firmware traffic never hold the acknowledge back. A host that keeps RREADY low, or a host whose
+link is down, therefore cannot stall a quiesce, except as described below for a read waiting in its stream.
+
+The acknowledge is a register. It is high in cycle c only if the request was high in cycles c-2 and c-1 and the
+bridge was quiescent at the end of cycle c-2 or later, so it is never high in cycle t+1 and it is never high while a
+write accepted in cycle t is unfinished. It rises at most four cycles after the first cycle in which the bridge is
+quiescent with the registered request high. Once high, it stays high while the request stays high, because nothing
+new can enter the bridge. When the request falls in cycle u, the acknowledge is low from cycle u+1 and hosts are
+accepted again from cycle u+1. A request that falls before it was acknowledged simply ends the quiesce.
+
+A link-down during a quiesce is handled as usual: a write whose last W beat was not accepted is dropped, sets its
+epoch's error bit and GRP_ERR and retires without a B, and the beats and responses of transfers accepted before go on
+with SLVERR. The only difference is that no AW or AR handshake completes, on a link that is down or on one that comes
+up during the quiesce, until the request falls.
+
+A host's requests are performed in stream order, so a read waiting for a read tracker, a held-read slot or a register
+queue entry holds back that host's later writes. A read tracker is freed only when its data has gone to the host, so a
+host that keeps RREADY low with its read trackers full can hold its own writes in its stream past any drain limit. The
+quiesce then times out in the sequencer, and the host's busy bit below shows the case. The other hosts' writes are
+unaffected. The bridge leaves this as it is, because a PCIe requester must accept the completions of its own reads,
+and a dead link takes the link-down path.
+
+In reset the acknowledge is low and the request is not registered, so the bridge accepts again from the first cycle
+after reset as specified in `Clock and reset`_.
+
+Status port
+~~~~~~~~~~~
+
+The sequencer presents a host and a group in cycle t and takes ``bridge_drain_status`` in cycle t+3. The returned
+entry describes the bridge at the end of cycle t or later, and is exact once the bridge has been quiescent for three
+cycles. The fields, from the most significant, are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``seq_completed``
+     - 16
+     - Last completed sequence of the group, as GRP_SEQ[31:16]
+   * - ``seq_assigned``
+     - 16
+     - Last assigned sequence of the group, as GRP_SEQ[15:0]
+   * - ``last_error``
+     - 1
+     - The last completed flush of the group had error status. 0 before the first completion.
+   * - ``error_pending``
+     - 1
+     - GRP_ERR of the group is set, or the error bit of an epoch of the group that no completed flush covers is set,
+       the current epoch included
+   * - ``trackers``
+     - 8
+     - Write trackers of the host in use, the same for every group
+   * - ``busy``
+     - 1
+     - The host's ingress or ordered stream holds an accepted request not yet performed, or its register queue is not
+       empty, the same for every group
+
+A read counts as performed once it has taken a read tracker or entered the held-read queue, and a write once it has
+taken its write trackers. After an acknowledged quiesce, every group shows its completed sequence equal to its
+assigned sequence and every host shows no tracker in use and ``busy`` low. A success record or a completed sequence
+with ``last_error`` low speaks for the group's persistent writes as in `Completion and status`_, and
+``error_pending`` tells that some persistent write of the group since then, or before a pending GRP_ERR clear, was
+lost.
+
 Limits
 ------
 

@@ -435,6 +435,20 @@ package gdv_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // drain sequencer quiesce and status ports
+  localparam int unsigned DRAIN_STATUS_LATENCY = 3;
+  localparam int unsigned HOST_TRK_COUNT_W = $clog2(WR_CAP + 1);
+
+  // one host and group as the status port returns it, sequences in GRP_SEQ order
+  typedef struct packed {
+    logic [FLUSH_SEQ_W-1:0]      seq_completed;
+    logic [FLUSH_SEQ_W-1:0]      seq_assigned;
+    logic                        last_error;
+    logic                        error_pending;
+    logic [HOST_TRK_COUNT_W-1:0] trackers;
+    logic                        busy;
+  } drain_status_t;
+
   // wrap-safe sequence compare: a has reached b
   function automatic logic seq_reached(input logic [WR_SEQ_W-1:0] a, input logic [WR_SEQ_W-1:0] b);
     logic [WR_SEQ_W-1:0] diff;

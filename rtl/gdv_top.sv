@@ -142,7 +142,14 @@ module gdv_top
     input  logic [  APB_PROT_W-1:0] apb_pprot,
     output logic                    apb_pready,
     output logic [  APB_DATA_W-1:0] apb_prdata,
-    output logic                    apb_pslverr
+    output logic                    apb_pslverr,
+
+    // drain sequencer quiesce and status
+    input  logic                drain_bridge_quiesce_req,
+    output logic                bridge_drain_quiesce_ack,
+    input  logic [  HOST_W-1:0] drain_bridge_status_host,
+    input  logic [ GROUP_W-1:0] drain_bridge_status_group,
+    output drain_status_t       bridge_drain_status
 );
 
   logic                                                               rst_sync_n;
@@ -548,5 +555,9 @@ module gdv_top
       .outbound_regs_pba_set_valid (outbound_regs_pba_set_valid),
       .outbound_regs_pba_set_vector(outbound_regs_pba_set_vector)
   );
+
+  // placeholder until the quiesce logic is in
+  assign bridge_drain_quiesce_ack = 1'b0;
+  assign bridge_drain_status      = '0;
 
 endmodule
