@@ -98,6 +98,6 @@ package gdv_drain_pkg;
   localparam int unsigned LOG_FLAG_CAUSE_START = 1;
   localparam int unsigned LOG_FLAG_CLEAN = 4;
   localparam int unsigned LOG_FLAG_TIMEOUT = 5;
-  localparam int unsigned LOG_FLAG_OK = 6;
+  localparam int unsigned LOG_FLAG_PROTECTED = 6;
 
 endpackage

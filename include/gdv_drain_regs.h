@@ -1,0 +1,89 @@
+#ifndef GDV_DRAIN_REGS_H
+#define GDV_DRAIN_REGS_H
+
+#include <stdint.h>
+
+#define GDV_DRAIN_ID 0x47444401u
+
+/* apb registers */
+#define GDV_DRAIN_REG_ID 0x00u
+#define GDV_DRAIN_REG_CTRL 0x04u
+#define GDV_DRAIN_REG_CMD 0x08u
+#define GDV_DRAIN_REG_STATUS 0x0Cu
+#define GDV_DRAIN_REG_IRQ_EN 0x10u
+#define GDV_DRAIN_REG_STATE 0x14u
+#define GDV_DRAIN_REG_FILTER 0x18u
+#define GDV_DRAIN_REG_LIMIT 0x1Cu
+#define GDV_DRAIN_REG_LOG_LIMIT 0x20u
+#define GDV_DRAIN_REG_LOG_ADDR_LO 0x24u
+#define GDV_DRAIN_REG_LOG_ADDR_HI 0x28u
+#define GDV_DRAIN_REG_LOG_ID 0x2Cu
+#define GDV_DRAIN_REG_COUNT 0x30u
+#define GDV_DRAIN_REG_ACK_TIME 0x34u
+#define GDV_DRAIN_REG_DONE_TIME 0x38u
+#define GDV_DRAIN_REG_GLITCH_COUNT 0x3Cu
+
+/* DRAIN_CTRL */
+#define GDV_DRAIN_CTRL_PF_EN (1u << 0)
+#define GDV_DRAIN_CTRL_LOG_EN (1u << 1)
+
+/* DRAIN_CMD */
+#define GDV_DRAIN_CMD_START (1u << 0)
+#define GDV_DRAIN_CMD_RELEASE (1u << 1)
+
+/* DRAIN_STATUS and DRAIN_IRQ_EN */
+#define GDV_DRAIN_STATUS_DONE (1u << 0)
+#define GDV_DRAIN_STATUS_TIMEOUT (1u << 1)
+#define GDV_DRAIN_STATUS_LOG_ERR (1u << 2)
+#define GDV_DRAIN_STATUS_LOG_TIMEOUT (1u << 3)
+#define GDV_DRAIN_STATUS_PF_IGNORED (1u << 4)
+#define GDV_DRAIN_STATUS_GLITCH (1u << 5)
+
+/* DRAIN_STATE */
+#define GDV_DRAIN_STATE_STATE(v) ((v) & 0x7u)
+#define GDV_DRAIN_STATE_IDLE 0u
+#define GDV_DRAIN_STATE_QUIESCE 1u
+#define GDV_DRAIN_STATE_GATHER 2u
+#define GDV_DRAIN_STATE_LOG 3u
+#define GDV_DRAIN_STATE_DONE 4u
+#define GDV_DRAIN_STATE_RELEASE 5u
+#define GDV_DRAIN_STATE_REQUEST (1u << 4)
+#define GDV_DRAIN_STATE_ACK (1u << 5)
+#define GDV_DRAIN_STATE_DONE_OUT (1u << 6)
+#define GDV_DRAIN_STATE_OK_OUT (1u << 7)
+#define GDV_DRAIN_STATE_FILTERED (1u << 8)
+#define GDV_DRAIN_STATE_SYNCED (1u << 9)
+#define GDV_DRAIN_STATE_CAUSE_PF (1u << 12)
+#define GDV_DRAIN_STATE_CAUSE_START (1u << 13)
+#define GDV_DRAIN_STATE_CLEAN (1u << 14)
+
+#define GDV_DRAIN_LIMIT_MASK 0x00FFFFFFu
+#define GDV_DRAIN_LOG_ADDR_LO_MASK 0xFFFFFF80u
+#define GDV_DRAIN_LOG_ADDR_HI_MASK 0x000FFFFFu
+#define GDV_DRAIN_TIME_NONE 0xFFFFFFFFu
+
+/* drain log, two 64-byte beats */
+#define GDV_DRAIN_LOG_BYTES 128u
+#define GDV_DRAIN_LOG_SIGNATURE 0x47444C47u
+#define GDV_DRAIN_LOG_WORD_SIGNATURE 0u
+#define GDV_DRAIN_LOG_WORD_ID 1u
+#define GDV_DRAIN_LOG_WORD_COUNT 2u
+#define GDV_DRAIN_LOG_WORD_FLAGS 3u
+#define GDV_DRAIN_LOG_WORD_ACK_TIME 4u
+#define GDV_DRAIN_LOG_WORD_QUIESCE_TIME 5u
+#define GDV_DRAIN_LOG_WORD_ERRORS 6u
+#define GDV_DRAIN_LOG_WORD_TRACKERS 7u
+#define GDV_DRAIN_LOG_WORD_BUSY 8u
+#define GDV_DRAIN_LOG_WORD_SEQ(h, g) (16u + 4u * (h) + (g))
+
+#define GDV_DRAIN_LOG_FLAG_CAUSE_PF (1u << 0)
+#define GDV_DRAIN_LOG_FLAG_CAUSE_START (1u << 1)
+#define GDV_DRAIN_LOG_FLAG_CLEAN (1u << 4)
+#define GDV_DRAIN_LOG_FLAG_TIMEOUT (1u << 5)
+#define GDV_DRAIN_LOG_FLAG_PROTECTED (1u << 6)
+#define GDV_DRAIN_LOG_LAST_ERROR(h, g) (1u << (4u * (h) + (g)))
+#define GDV_DRAIN_LOG_ERROR_PENDING(h, g) (1u << (16u + 4u * (h) + (g)))
+#define GDV_DRAIN_LOG_TRACKERS(word, h) (((word) >> (8u * (h))) & 0xFFu)
+#define GDV_DRAIN_LOG_BUSY(h) (1u << (h))
+
+#endif
