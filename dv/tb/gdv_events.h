@@ -101,6 +101,19 @@ struct ResetEvent {
   bool asserted = false;
 };
 
+// drain sequencer ports. Levels are reported in the first cycle they are sampled at their new value, and the
+// log port's handshakes as on the other ports, with host -1.
+struct LevelEvent {
+  uint64_t cycle = 0;
+  bool level = false;
+};
+
+// pwr_fail_n sampled at one rising edge of the clock, reported every cycle while it is low and once when it rises
+struct PowerEvent {
+  uint64_t cycle = 0;
+  bool failing = false;
+};
+
 // protected image of the fabric, holding only bytes of persistent writes whose B has been sent. Each byte
 // keeps the serial of the memory AW that last wrote it.
 class PersistImage {
@@ -155,7 +168,7 @@ inline uint8_t host_initial_byte(int host, uint64_t addr) {
 
 // events of one cycle are reported in this order: reset, link, APB, the slave AW, AR, W, B and R of each host
 // in turn, the memory port AW, W, B, AR and R, the master AW, W, B, AR and R of each host in turn, the firmware
-// port AW, W, B, AR and R, and the snapshot last.
+// port AW, W, B, AR and R, then the drain sequencer's events in the order declared below, and the snapshot last.
 class Observer {
  public:
   virtual ~Observer() = default;
@@ -191,6 +204,19 @@ class Observer {
   virtual void on_fw_b(const BEvent&) {}
   virtual void on_fw_ar(const AddrEvent&) {}
   virtual void on_fw_r(const WideREvent&) {}
+
+  // drain sequencer: its apb slave, pwr_fail_n, the quiesce pair between it and the bridge, the log master
+  // (log_*) and the power-controller outputs
+  virtual void on_drain_apb(const ApbEvent&) {}
+  virtual void on_power(const PowerEvent&) {}
+  virtual void on_quiesce_req(const LevelEvent&) {}
+  virtual void on_quiesce_ack(const LevelEvent&) {}
+  virtual void on_log_aw(const AddrEvent&) {}
+  virtual void on_log_w(const MemWEvent&) {}
+  virtual void on_log_b(const BEvent&) {}
+  virtual void on_drain_done(const LevelEvent&) {}
+  virtual void on_drain_ok(const LevelEvent&) {}
+  virtual void on_drain_irq(const LevelEvent&) {}
 
   virtual void on_snapshot(const SnapshotEvent&) {}
 
