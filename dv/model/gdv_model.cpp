@@ -96,6 +96,7 @@ void ReferenceModel::reset_host_registers(int host, uint64_t cycle) {
 }
 
 void ReferenceModel::on_reset(const ResetEvent& ev) {
+  drain_reset(ev.cycle, ev.asserted);
   now_ = std::max(now_, ev.cycle);
   if (ev.asserted) {
     in_reset_ = true;
@@ -337,6 +338,7 @@ void ReferenceModel::late_miss(Request& request, const Lookup& look, uint64_t cy
 }
 
 void ReferenceModel::advance(uint64_t cycle) {
+  drain_advance(cycle);
   if (cycle > now_) now_ = cycle;
   while (!pending_lookup_.empty()) {
     Request* pending = request(pending_lookup_.front());
@@ -405,6 +407,7 @@ void ReferenceModel::on_host_in_aw(const AddrEvent& ev) {
   advance(ev.cycle);
   if (ev.cycle <= reset_release_) fail(ev.cycle, "host AW accepted while the block is in reset");
   if (ev.host < 0 || ev.host >= kHosts) return;
+  check_refused(ev, "AW");
   HostState& state = hosts_[ev.host];
   Request request;
   request.id = next_request_++;
@@ -581,6 +584,7 @@ void ReferenceModel::on_host_in_ar(const AddrEvent& ev) {
   advance(ev.cycle);
   if (ev.cycle <= reset_release_) fail(ev.cycle, "host AR accepted while the block is in reset");
   if (ev.host < 0 || ev.host >= kHosts) return;
+  check_refused(ev, "AR");
   HostState& state = hosts_[ev.host];
   if (state.reads.size() >= size_t(kRdSlots)) {
     fail(ev.cycle, "host " + std::to_string(ev.host) + " AR accepted with " + std::to_string(kRdSlots) +
@@ -1166,6 +1170,8 @@ void ReferenceModel::on_snapshot(const SnapshotEvent& ev) {
 }
 
 void ReferenceModel::on_end(uint64_t cycle) {
+  drain_advance(cycle);
+  drain_frozen_ = true;
   advance(cycle + kLookupCycles + 1);
   for (int host = 0; host < kHosts; ++host) {
     HostState& state = hosts_[host];
@@ -1210,13 +1216,15 @@ void ReferenceModel::on_end(uint64_t cycle) {
     std::fprintf(stderr,
                  "model: checked %llu host B, %llu host R beats, %llu memory AW, %llu memory AR, %llu records, "
                  "%llu messages, %llu FLUSH_SYNC, %llu register reads, %llu APB, %llu firmware, %llu writes in "
-                 "snapshots; %llu mismatches\n",
+                 "snapshots, %llu drains, %llu drain logs, %llu drain APB; %llu mismatches\n",
                  (unsigned long long)checked_.host_b, (unsigned long long)checked_.host_r,
                  (unsigned long long)checked_.mem_aw, (unsigned long long)checked_.mem_ar,
                  (unsigned long long)checked_.records, (unsigned long long)checked_.messages,
                  (unsigned long long)checked_.syncs, (unsigned long long)checked_.register_reads,
                  (unsigned long long)checked_.apb, (unsigned long long)checked_.fw,
-                 (unsigned long long)checked_.snapshot_writes, (unsigned long long)mismatches_);
+                 (unsigned long long)checked_.snapshot_writes, (unsigned long long)checked_.drains,
+                 (unsigned long long)checked_.drain_logs, (unsigned long long)checked_.drain_apb,
+                 (unsigned long long)mismatches_);
   }
   for (const auto& entry : fw_) {
     if (!entry.second.done) {

@@ -171,6 +171,7 @@ struct Request {
 struct Flush {
   uint64_t index = 0;
   uint64_t stream = 0;
+  uint64_t handshake = 0;
   uint16_t seq = 0;
   uint16_t tag = 0;
   bool sync = false;
@@ -287,6 +288,74 @@ struct FwBurst {
   bool done = false;
 };
 
+// sequencer registers as they stand during one cycle
+struct DrainRegs {
+  uint32_t ctrl = 0;
+  uint32_t status = 0;
+  uint32_t irq_enable = 0;
+  uint32_t filter = 16;
+  uint32_t limit = 0x100000;
+  uint32_t log_limit = 0x100000;
+  uint32_t addr_lo = 0;
+  uint32_t addr_hi = 0;
+  uint32_t log_id = 0;
+  uint16_t count = 0;
+  uint32_t ack_time = 0;
+  uint32_t done_time = 0;
+  uint16_t glitches = 0;
+  int state = 0;
+  bool request = false;
+  bool done = false;
+  bool ok = false;
+  bool irq = false;
+  bool sync_first = false;
+  bool synced = false;
+  bool filtered = false;
+  uint32_t run = 0;
+  bool passed = false;
+  bool cause_power = false;
+  bool cause_start = false;
+  bool clean = false;
+};
+
+// one drain from its trigger to its release
+struct Drain {
+  uint64_t number = 0;
+  uint64_t trigger = 0;
+  uint64_t t0 = 0;
+  bool log_enable = false;
+  uint32_t limit = 0;
+  uint32_t log_limit = 0;
+  uint64_t log_addr = 0;
+  uint32_t log_id = 0;
+  uint16_t count = 0;
+  uint64_t quiesce_end = kNever;
+  bool clean = false;
+  uint32_t ack_time = 0;
+  uint32_t quiesce_time = 0;
+  uint64_t gather_start = kNever;
+  bool log_cause_power = false;
+  bool log_cause_start = false;
+  uint64_t log_start = kNever;
+  int burst = -1;
+  bool log_okay = false;
+  uint64_t done_start = kNever;
+  // drain_ok as predicted: 0, 1, or 2 when either value is allowed
+  int ok = 0;
+};
+
+// the log burst of one drain, offered until its AW and both W beats are accepted
+struct DrainBurst {
+  uint64_t drain = 0;
+  uint64_t offered = 0;
+  uint64_t addr = 0;
+  uint32_t id = 0;
+  uint64_t aw_cycle = kNever;
+  int beats = 0;
+  uint64_t w_cycle = kNever;
+  std::array<uint8_t, 128> data{};
+};
+
 struct Version {
   uint8_t value = 0;
   uint64_t w_cycle = 0;
@@ -327,6 +396,17 @@ class ReferenceModel : public Observer {
   void on_fw_ar(const AddrEvent&) override;
   void on_fw_r(const WideREvent&) override;
 
+  void on_drain_apb(const ApbEvent&) override;
+  void on_power(const PowerEvent&) override;
+  void on_quiesce_req(const LevelEvent&) override;
+  void on_quiesce_ack(const LevelEvent&) override;
+  void on_log_aw(const AddrEvent&) override;
+  void on_log_w(const MemWEvent&) override;
+  void on_log_b(const BEvent&) override;
+  void on_drain_done(const LevelEvent&) override;
+  void on_drain_ok(const LevelEvent&) override;
+  void on_drain_irq(const LevelEvent&) override;
+
   void on_snapshot(const SnapshotEvent&) override;
   void on_end(uint64_t cycle) override;
 
@@ -346,6 +426,9 @@ class ReferenceModel : public Observer {
     uint64_t apb = 0;
     uint64_t snapshot_writes = 0;
     uint64_t fw = 0;
+    uint64_t drain_apb = 0;
+    uint64_t drains = 0;
+    uint64_t drain_logs = 0;
   };
   const Checked& checked() const { return checked_; }
 
@@ -429,6 +512,26 @@ class ReferenceModel : public Observer {
 
   std::string where(int host, const Request& request) const;
 
+  void drain_reset(uint64_t cycle, bool asserted);
+  void drain_advance(uint64_t cycle);
+  void drain_step(uint64_t cycle);
+  void drain_trigger(uint64_t cycle, bool power, bool start, DrainRegs& next);
+  void drain_apb_access(const ApbEvent& ev, bool trigger, DrainRegs& next, bool& start, bool& releasing,
+                        uint32_t& cleared);
+  uint32_t drain_register(const DrainRegs& regs, uint16_t addr, bool ack) const;
+  void check_drain_level(uint64_t cycle, int signal, const char* name, bool seen, bool expected);
+  void check_refused(const AddrEvent& ev, const char* channel);
+  void quiescence(uint64_t point, uint64_t& lo, uint64_t& hi, std::string& holder) const;
+  void check_ack_rise(uint64_t cycle);
+  void check_ack_deadline(uint64_t cycle);
+  bool entry_exact(uint64_t from) const;
+  std::set<bool> error_pending_values(int host, int group, uint64_t from, uint64_t to, uint64_t completed) const;
+  std::string check_entry(int host, int group, uint64_t from, uint64_t to, uint32_t seq, bool last_error,
+                          bool error_pending) const;
+  std::string check_host_entry(int host, uint64_t from, uint64_t to, uint32_t trackers, bool busy) const;
+  void check_log(DrainBurst& burst);
+  int predict_ok(const Drain& drain) const;
+
   std::vector<std::string> errors_;
   uint64_t mismatches_ = 0;
   bool verbose_ = false;
@@ -472,6 +575,37 @@ class ReferenceModel : public Observer {
 
   // successes not yet checked against a snapshot: host, group, flush index
   std::vector<std::pair<int, std::pair<int, uint64_t>>> success_unchecked_;
+
+  // drain sequencer: registers of the cycle being stepped and of the one before, and observed levels
+  DrainRegs drain_regs_;
+  DrainRegs drain_prev_;
+  uint64_t drain_next_cycle_ = 0;
+  uint64_t drain_active_ = kNever;
+  uint64_t drain_reset_cycle_ = kNever;
+  bool drain_in_reset_ = true;
+  bool drain_frozen_ = false;
+  bool power_low_ = false;
+  std::array<bool, 2> ack_history_{};
+  std::array<bool, 2> request_history_{};
+  uint32_t level_mismatch_ = 0;
+  std::deque<ApbEvent> drain_apb_queue_;
+  std::deque<BEvent> log_b_queue_;
+  bool seen_request_ = false;
+  bool seen_ack_ = false;
+  bool seen_done_ = false;
+  bool seen_ok_ = false;
+  bool seen_irq_ = false;
+  std::vector<Drain> drains_;
+  std::vector<DrainBurst> bursts_;
+  size_t burst_w_ = 0;
+
+  // quiesce as the bridge sees it: first cycle of the request and of its fall, first cycle of the acknowledge
+  bool request_high_ = false;
+  uint64_t request_rise_ = kNever;
+  uint64_t ack_rise_ = kNever;
+  std::array<uint64_t, kHosts> drain_streams_{};
+  uint64_t ack_deadline_ = kNever;
+  uint64_t ack_checked_ = 0;
 };
 
 }  // namespace model

@@ -16,6 +16,7 @@ void ReferenceModel::add_flush(Request& request, int group_index, uint16_t tag, 
   Group& group = hosts_[request.host].groups[group_index];
   Flush flush;
   flush.stream = request.stream;
+  flush.handshake = request.ev.cycle;
   flush.tag = tag;
   flush.sync = sync;
   flush.request = request.id;

@@ -1,8 +1,10 @@
+#include <array>
 #include <cstdio>
 #include <functional>
 #include <string>
 #include <vector>
 
+#include "../../../include/gdv_drain_regs.h"
 #include "gdv_model.h"
 
 namespace {
@@ -224,6 +226,58 @@ class Driver {
     tick();
   }
 
+  // drain sequencer ports, reported at the current cycle without advancing it
+  void at(uint64_t next) { cycle = next; }
+  void drain_access(uint16_t addr, bool write, uint32_t data, bool slverr) {
+    gdv::ApbEvent event;
+    event.cycle = cycle;
+    event.addr = addr;
+    event.write = write;
+    event.strb = write ? 0xF : 0;
+    if (write) {
+      event.wdata = data;
+    } else {
+      event.rdata = data;
+    }
+    event.slverr = slverr;
+    model.on_drain_apb(event);
+  }
+  void drain_write(uint16_t addr, uint32_t data, bool slverr = false) { drain_access(addr, true, data, slverr); }
+  void drain_read(uint16_t addr, uint32_t data) { drain_access(addr, false, data, false); }
+  void power(bool failing) {
+    gdv::PowerEvent event;
+    event.cycle = cycle;
+    event.failing = failing;
+    model.on_power(event);
+  }
+  gdv::LevelEvent level(bool value) const {
+    gdv::LevelEvent event;
+    event.cycle = cycle;
+    event.level = value;
+    return event;
+  }
+  void request(bool value) { model.on_quiesce_req(level(value)); }
+  void ack(bool value) { model.on_quiesce_ack(level(value)); }
+  void done(bool value) { model.on_drain_done(level(value)); }
+  void ok(bool value) { model.on_drain_ok(level(value)); }
+  void irq(bool value) { model.on_drain_irq(level(value)); }
+  void log_aw(uint32_t id, uint64_t addr) { model.on_log_aw(address(-1, id, addr, 1, 6, 1, log_serial_)); }
+  void log_w(const std::array<uint8_t, 128>& data, int beat) {
+    gdv::MemWEvent event;
+    event.cycle = cycle;
+    for (int byte = 0; byte < 64; ++byte) event.data[byte] = data[64 * beat + byte];
+    event.strb = ~uint64_t{0};
+    event.last = beat == 1;
+    model.on_log_w(event);
+  }
+  void log_b(uint32_t id, Resp resp = Resp::okay) {
+    gdv::BEvent event;
+    event.cycle = cycle;
+    event.id = id;
+    event.resp = resp;
+    model.on_log_b(event);
+  }
+
   void end() { model.on_end(cycle); }
 
   ReferenceModel model;
@@ -235,6 +289,7 @@ class Driver {
   uint64_t mem_serial_[4] = {};
   uint64_t out_serial_ = 0;
   uint64_t fw_serial_ = 0;
+  uint64_t log_serial_ = 0;
 };
 
 std::vector<uint8_t> pattern(int count, uint8_t seed) {
@@ -450,6 +505,231 @@ void out_fault_against_enable(Driver& d, int enable_delay, uint32_t out_en) {
   d.fw_b(3, Resp::slverr);
   d.tick(12);
   d.apb(0x2410, false, out_en);
+}
+
+// drain log image: beat 0 words from the list, beat 1 the GRP_SEQ words
+std::array<uint8_t, 128> drain_log(const std::vector<uint32_t>& words, const std::vector<uint32_t>& sequences = {}) {
+  std::array<uint8_t, 128> data{};
+  auto put = [&](int word, uint32_t value) {
+    for (int byte = 0; byte < 4; ++byte) data[4 * word + byte] = static_cast<uint8_t>(value >> (8 * byte));
+  };
+  for (size_t word = 0; word < words.size(); ++word) put(static_cast<int>(word), words[word]);
+  for (size_t word = 0; word < sequences.size(); ++word) put(16 + static_cast<int>(word), sequences[word]);
+  return data;
+}
+
+constexpr uint64_t kLogAddr = 0x100200000ull;
+
+// START with logging on and an idle bridge: acknowledged 3 cycles after the request, B after 8 cycles of LOG
+void idle_drain(Driver& d, uint32_t ack_time_word, Resp log_resp, bool ok) {
+  d.at(10);
+  d.drain_write(GDV_DRAIN_REG_LOG_ID, 0x1234ABCD);
+  d.at(12);
+  d.drain_write(GDV_DRAIN_REG_LOG_ADDR_LO, static_cast<uint32_t>(kLogAddr));
+  d.at(14);
+  d.drain_write(GDV_DRAIN_REG_LOG_ADDR_HI, static_cast<uint32_t>(kLogAddr >> 32));
+  d.at(16);
+  d.drain_write(GDV_DRAIN_REG_CTRL, GDV_DRAIN_CTRL_LOG_EN);
+  d.at(17);
+  d.drain_read(GDV_DRAIN_REG_CTRL, GDV_DRAIN_CTRL_LOG_EN);
+  d.at(18);
+  d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_START);
+  d.at(19);
+  d.request(true);
+  d.at(20);
+  d.drain_read(GDV_DRAIN_REG_STATE, GDV_DRAIN_STATE_QUIESCE | GDV_DRAIN_STATE_REQUEST | GDV_DRAIN_STATE_CAUSE_START);
+  d.at(22);
+  d.ack(true);
+
+  // quiesce ends at 22, GATHER runs 23 to 41, LOG starts at 42
+  const std::array<uint8_t, 128> log =
+      drain_log({GDV_DRAIN_LOG_SIGNATURE, 0x1234ABCD, 1,
+                 GDV_DRAIN_LOG_FLAG_CAUSE_START | GDV_DRAIN_LOG_FLAG_CLEAN | GDV_DRAIN_LOG_FLAG_PROTECTED, ack_time_word,
+                 3});
+  d.at(42);
+  d.log_aw(1, kLogAddr);
+  d.log_w(log, 0);
+  d.at(43);
+  d.log_w(log, 1);
+  d.at(50);
+  d.log_b(1, log_resp);
+  d.at(51);
+  d.done(true);
+  if (ok) d.ok(true);
+  const uint32_t status = GDV_DRAIN_STATUS_DONE | (log_resp == Resp::okay ? 0 : GDV_DRAIN_STATUS_LOG_ERR);
+  d.at(53);
+  d.drain_read(GDV_DRAIN_REG_STATE, GDV_DRAIN_STATE_DONE | GDV_DRAIN_STATE_REQUEST | GDV_DRAIN_STATE_ACK |
+                                        GDV_DRAIN_STATE_DONE_OUT | (ok ? GDV_DRAIN_STATE_OK_OUT : 0) |
+                                        GDV_DRAIN_STATE_CAUSE_START | GDV_DRAIN_STATE_CLEAN);
+  d.at(55);
+  d.drain_read(GDV_DRAIN_REG_STATUS, status);
+  d.at(57);
+  d.drain_read(GDV_DRAIN_REG_ACK_TIME, 3);
+  d.at(59);
+  d.drain_read(GDV_DRAIN_REG_DONE_TIME, 32);
+  d.at(60);
+  d.drain_read(GDV_DRAIN_REG_COUNT, 1);
+  d.at(62);
+  d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_RELEASE);
+  d.at(63);
+  d.request(false);
+  d.done(false);
+  if (ok) d.ok(false);
+  d.at(64);
+  d.ack(false);
+  d.at(66);
+  d.drain_read(GDV_DRAIN_REG_STATE, GDV_DRAIN_STATE_CAUSE_START | GDV_DRAIN_STATE_CLEAN);
+  d.at(68);
+  d.end();
+}
+
+// a write of host 0 whose W beats never come holds the quiesce past DRAIN_LIMIT 8; TIMEOUT raises the interrupt
+void timeout_drain(Driver& d, uint32_t busy_word) {
+  map_window(d);
+  d.at(24);
+  d.drain_write(GDV_DRAIN_REG_LIMIT, 8);
+  d.at(25);
+  d.drain_write(GDV_DRAIN_REG_IRQ_EN, GDV_DRAIN_STATUS_TIMEOUT);
+  d.at(26);
+  d.host_aw(0, 3, kWindowBase + 0x1040, 1);
+  d.drain_write(GDV_DRAIN_REG_CTRL, GDV_DRAIN_CTRL_LOG_EN);
+  d.at(28);
+  d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_START);
+  d.at(29);
+  d.request(true);
+
+  // k reaches the limit at 37, so GATHER runs 38 to 56 and LOG starts at 57; TIMEOUT is set from 38
+  d.at(39);
+  d.irq(true);
+  const std::array<uint8_t, 128> log = drain_log({GDV_DRAIN_LOG_SIGNATURE, 0, 1,
+                                                  GDV_DRAIN_LOG_FLAG_CAUSE_START | GDV_DRAIN_LOG_FLAG_TIMEOUT,
+                                                  GDV_DRAIN_TIME_NONE, 8, 0, 0, busy_word});
+  d.at(57);
+  d.log_aw(1, 0);
+  d.log_w(log, 0);
+  d.at(58);
+  d.log_w(log, 1);
+  d.at(60);
+  d.log_b(1);
+  d.at(61);
+  d.done(true);
+  d.at(62);
+  d.drain_read(GDV_DRAIN_REG_STATUS, GDV_DRAIN_STATUS_TIMEOUT | GDV_DRAIN_STATUS_DONE);
+  d.at(63);
+  d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_RELEASE);
+  d.at(64);
+  d.request(false);
+  d.done(false);
+  d.at(66);
+  d.drain_write(GDV_DRAIN_REG_STATUS, GDV_DRAIN_STATUS_TIMEOUT);
+  d.at(68);
+  d.irq(false);
+  d.drain_read(GDV_DRAIN_REG_STATE, GDV_DRAIN_STATE_CAUSE_START);
+  d.at(70);
+  d.drain_read(GDV_DRAIN_REG_ACK_TIME, GDV_DRAIN_TIME_NONE);
+}
+
+// a filtered warning starts the drain at 20, when a DRAIN_LIMIT write of 2 must be refused; RELEASE is refused
+// while the warning is still up and accepted once it has cleared
+void power_drain(Driver& d, bool limit_refused) {
+  d.at(10);
+  d.drain_write(GDV_DRAIN_REG_FILTER, 4);
+  d.at(12);
+  d.drain_write(GDV_DRAIN_REG_CTRL, GDV_DRAIN_CTRL_PF_EN);
+  d.at(13);
+  d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_RELEASE, true);
+
+  // low from 14 to 50: synchronized 16 to 52, filtered 20 to 53
+  for (uint64_t cycle = 14; cycle <= 60; ++cycle) {
+    d.at(cycle);
+    if (cycle <= 51) d.power(cycle <= 50);
+    if (cycle == 18) d.drain_read(GDV_DRAIN_REG_STATE, GDV_DRAIN_STATE_SYNCED);
+    if (cycle == 20) d.drain_write(GDV_DRAIN_REG_LIMIT, 2, limit_refused);
+    if (cycle == 21) d.request(true);
+    if (cycle == 24) d.ack(true);
+    if (cycle == 44) {
+      d.done(true);
+      d.ok(true);
+    }
+    if (cycle == 46) d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_RELEASE, true);
+    if (cycle == 48) {
+      d.drain_read(GDV_DRAIN_REG_STATE, GDV_DRAIN_STATE_DONE | GDV_DRAIN_STATE_REQUEST | GDV_DRAIN_STATE_ACK |
+                                            GDV_DRAIN_STATE_DONE_OUT | GDV_DRAIN_STATE_OK_OUT |
+                                            GDV_DRAIN_STATE_FILTERED | GDV_DRAIN_STATE_SYNCED |
+                                            GDV_DRAIN_STATE_CAUSE_PF | GDV_DRAIN_STATE_CLEAN);
+    }
+    if (cycle == 56) d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_RELEASE);
+    if (cycle == 57) {
+      d.request(false);
+      d.done(false);
+      d.ok(false);
+    }
+    if (cycle == 58) d.ack(false);
+    if (cycle == 60) d.drain_read(GDV_DRAIN_REG_LIMIT, 0x100000);
+  }
+  d.at(62);
+  d.drain_read(GDV_DRAIN_REG_STATE, GDV_DRAIN_STATE_CAUSE_PF | GDV_DRAIN_STATE_CLEAN);
+  d.at(64);
+  d.end();
+}
+
+// a warning of 3 cycles under DRAIN_FILTER 4 with PF_EN set, and the GLITCH interrupt
+void glitch(Driver& d, bool drain_starts) {
+  d.at(10);
+  d.drain_write(GDV_DRAIN_REG_FILTER, 4);
+  d.at(12);
+  d.drain_write(GDV_DRAIN_REG_CTRL, GDV_DRAIN_CTRL_PF_EN);
+  d.at(13);
+  d.drain_write(GDV_DRAIN_REG_IRQ_EN, GDV_DRAIN_STATUS_GLITCH);
+  for (uint64_t cycle = 20; cycle <= 23; ++cycle) {
+    d.at(cycle);
+    d.power(cycle <= 22);
+  }
+  d.drain_read(GDV_DRAIN_REG_STATE, GDV_DRAIN_STATE_SYNCED);
+  if (drain_starts) {
+    d.at(25);
+    d.request(true);
+  }
+  d.at(27);
+  d.irq(true);
+  d.at(28);
+  d.drain_read(GDV_DRAIN_REG_STATUS, GDV_DRAIN_STATUS_GLITCH);
+  d.at(30);
+  d.drain_read(GDV_DRAIN_REG_GLITCH_COUNT, 1);
+  d.at(32);
+  d.drain_write(GDV_DRAIN_REG_STATUS, GDV_DRAIN_STATUS_GLITCH);
+  d.at(34);
+  d.irq(false);
+  d.at(36);
+  d.drain_read(GDV_DRAIN_REG_STATE, 0);
+  d.at(40);
+  d.end();
+}
+
+// host 0 writes 64 bytes with its AW in the cycle the request rises; a host AR follows at the given cycle
+void drain_with_write(Driver& d, uint64_t ack_cycle, uint64_t ar_cycle) {
+  map_window(d);
+  const std::vector<uint8_t> data = pattern(64, 0x44);
+  d.at(24);
+  d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_START);
+  d.at(25);
+  d.host_aw(0, 3, kWindowBase + 0x1040, 1);
+  d.request(true);
+  for (uint64_t cycle = 26; cycle <= 60; ++cycle) {
+    d.at(cycle);
+    if (cycle == ar_cycle) d.host_ar(0, 4, kWindowBase + 0x2000, 0);
+    if (cycle == 26) d.host_w(0, slice(data, 0, 32), 0xFFFFFFFF, false);
+    if (cycle == 27) d.host_w(0, slice(data, 32, 32), 0xFFFFFFFF, true);
+    if (cycle == 28) d.host_b(0, 3);
+    if (cycle == 29) d.mem_aw(0, kWindowXlat + 0x1040, 0, true);
+    if (cycle == 30) d.mem_w(data, ~uint64_t{0}, true);
+    if (cycle == 35) d.mem_b(0);
+    if (cycle == ack_cycle) d.ack(true);
+    if (cycle == ack_cycle + 20) {
+      d.done(true);
+      d.ok(true);
+    }
+  }
 }
 
 struct Case {
@@ -1007,6 +1287,42 @@ std::vector<Case> cases() {
                     d.tick();
                     d.fw_b(5, Resp::okay);
                   }});
+
+  list.push_back({"drain of an idle bridge with its exact log", false,
+                  [](Driver& d) { idle_drain(d, 3, Resp::okay, true); }});
+  list.push_back({"drain log with a wrong acknowledge time", true,
+                  [](Driver& d) { idle_drain(d, 4, Resp::okay, true); }});
+  list.push_back({"drain log written with SLVERR sets LOG_ERR and lowers drain_ok", false,
+                  [](Driver& d) { idle_drain(d, 3, Resp::slverr, false); }});
+  list.push_back({"drain_ok high after a log error", true, [](Driver& d) { idle_drain(d, 3, Resp::slverr, true); }});
+  list.push_back({"drain timeout with a write waiting for its W beats", false,
+                  [](Driver& d) { timeout_drain(d, GDV_DRAIN_LOG_BUSY(0)); }});
+  list.push_back({"drain timeout logs neither trackers nor busy for the waiting write", true,
+                  [](Driver& d) { timeout_drain(d, 0); }});
+  list.push_back({"power-fail drain, configuration write in the trigger cycle and refused RELEASE", false,
+                  [](Driver& d) { power_drain(d, true); }});
+  list.push_back({"configuration write accepted in the trigger cycle", true,
+                  [](Driver& d) { power_drain(d, false); }});
+  list.push_back({"warning shorter than DRAIN_FILTER is a glitch", false, [](Driver& d) { glitch(d, false); }});
+  list.push_back({"glitch starts a drain", true, [](Driver& d) { glitch(d, true); }});
+  list.push_back({"host AW in the cycle the request rises is drained", false, [](Driver& d) {
+                    drain_with_write(d, 37, 0);
+                    d.at(62);
+                    d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_RELEASE);
+                    d.at(63);
+                    d.request(false);
+                    d.done(false);
+                    d.ok(false);
+                    d.at(64);
+                    d.ack(false);
+                    d.at(66);
+                    d.drain_read(GDV_DRAIN_REG_ACK_TIME, 12);
+                    d.end();
+                  }});
+  list.push_back({"acknowledge before the memory B of a write accepted at the request", true,
+                  [](Driver& d) { drain_with_write(d, 34, 0); }});
+  list.push_back({"host AR one cycle after the drain point", true, [](Driver& d) { drain_with_write(d, 37, 27); }});
+  list.push_back({"host AR at the drain point", true, [](Driver& d) { drain_with_write(d, 37, 26); }});
 
   list.push_back({"transfer accepted in reset", true, [](Driver& d) {
                     gdv::ResetEvent event;
