@@ -58,6 +58,9 @@ void Scoreboard::reset() {
   messages_ = {};
   shadow_.clear();
   segment_by_serial_.clear();
+  quiesce_ = Quiesce{};
+  quiesce_checked_ = {};
+  link_fell_ = {};
 }
 
 Lookup Scoreboard::lookup(int host, uint64_t addr, uint8_t len, uint8_t size, uint8_t burst, uint8_t bar,
@@ -141,6 +144,7 @@ void Scoreboard::apb_done(const ApbOp& op) {
 
 void Scoreboard::host_accept(int host, const OpPtr& op) {
   HostState& state = hosts_[host];
+  check_drain_point(host, *op);
   // link down: refused without a fault record
   if (link_down_[host]) {
     op->record = -4;
@@ -818,6 +822,7 @@ void Scoreboard::host_memory_write(const LandedWrite& write) {
 void Scoreboard::link_down(int host, const std::vector<OpPtr>& in_flight) {
   HostState& state = hosts_[host];
   link_down_[host] = true;
+  link_fell_[host] = true;
 
   // writes whose last W beat is not in yet are dropped, newest first so that the shadow unwinds in order
   std::vector<int64_t> dropped;

@@ -117,6 +117,13 @@ class Scoreboard {
     outbound_[host].push_back({id, std::move(bytes)});
   }
   void end_checks(const ByteMemory& memory, const PersistImage& image, uint64_t cycle);
+
+  // drain sequencer: the quiesce request and acknowledge from the first cycle at each new level, every beat
+  // accepted on the log port, and the power-fail snapshot that the fabric takes at the first drain_done cycle
+  void quiesce_request(bool high, uint64_t cycle);
+  void quiesce_ack(bool high, uint64_t cycle);
+  void log_beat(const MemWEvent& beat);
+  void drain_snapshot(const PersistImage& image, uint64_t cycle);
   // every accepted write has reached memory and every flush request has its record
   bool settled() const;
 
@@ -141,6 +148,7 @@ class Scoreboard {
   uint64_t success_flushes() const { return success_flushes_; }
   uint64_t error_flushes() const { return error_flushes_; }
   uint64_t snapshots_checked() const { return snapshots_; }
+  uint64_t drains_checked() const { return drains_checked_; }
   uint64_t host_write_b_cycle(int host, int64_t record) const;
   size_t dropped_writes(int host, int group) const;
 
@@ -240,6 +248,9 @@ class Scoreboard {
   void write_finished(int host, int64_t index);
   void late_miss(int host, const OpPtr& op);
   void push_fault(int host, const AxiOp& op, Fault cause);
+  void check_drain_point(int host, const AxiOp& op);
+  void check_quiesced_writes(const PersistImage& image, uint64_t cycle);
+  void check_drain_log(uint64_t cycle);
 
   std::string error_;
   std::array<std::array<Window, kWindows>, kHosts> windows_{};
@@ -254,6 +265,22 @@ class Scoreboard {
   uint64_t success_flushes_ = 0;
   uint64_t error_flushes_ = 0;
   uint64_t snapshots_ = 0;
+
+  // the current or last quiesce: first cycle of the request, of its fall and of the acknowledge, or kNone
+  static constexpr uint64_t kNone = ~uint64_t{0};
+  struct Quiesce {
+    uint64_t rise = kNone;
+    uint64_t fall = kNone;
+    uint64_t ack = kNone;
+    uint64_t count = 0;
+    int beats = 0;
+    std::array<uint8_t, 2 * kMemBeatBytes> log{};
+    bool log_complete = false;
+  };
+  Quiesce quiesce_;
+  std::array<size_t, kHosts> quiesce_checked_{};
+  std::array<bool, kHosts> link_fell_{};
+  uint64_t drains_checked_ = 0;
 };
 
 }  // namespace gdv
