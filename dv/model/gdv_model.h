@@ -308,6 +308,7 @@ struct DrainRegs {
   bool done = false;
   bool ok = false;
   bool irq = false;
+  bool irq_early = false;
   bool sync_first = false;
   bool synced = false;
   bool filtered = false;
@@ -342,6 +343,8 @@ struct Drain {
   uint64_t done_start = kNever;
   // drain_ok as predicted: 0, 1, or 2 when either value is allowed
   int ok = 0;
+  uint64_t ack_rise = kNever;
+  std::array<uint64_t, kHosts> streams{};
 };
 
 // the log burst of one drain, offered until its AW and both W beats are accepted
@@ -519,16 +522,18 @@ class ReferenceModel : public Observer {
   void drain_apb_access(const ApbEvent& ev, bool trigger, DrainRegs& next, bool& start, bool& releasing,
                         uint32_t& cleared);
   uint32_t drain_register(const DrainRegs& regs, uint16_t addr, bool ack) const;
+  void check_drain_read(const ApbEvent& ev, const DrainRegs& next);
   void check_drain_level(uint64_t cycle, int signal, const char* name, bool seen, bool expected);
   void check_refused(const AddrEvent& ev, const char* channel);
   void quiescence(uint64_t point, uint64_t& lo, uint64_t& hi, std::string& holder) const;
   void check_ack_rise(uint64_t cycle);
   void check_ack_deadline(uint64_t cycle);
-  bool entry_exact(uint64_t from) const;
+  bool entry_exact(const Drain& drain, uint64_t from) const;
   std::set<bool> error_pending_values(int host, int group, uint64_t from, uint64_t to, uint64_t completed) const;
-  std::string check_entry(int host, int group, uint64_t from, uint64_t to, uint32_t seq, bool last_error,
-                          bool error_pending) const;
-  std::string check_host_entry(int host, uint64_t from, uint64_t to, uint32_t trackers, bool busy) const;
+  std::string check_entry(const Drain& drain, int host, int group, uint64_t from, uint64_t to, uint32_t seq,
+                          bool last_error, bool error_pending) const;
+  std::string check_host_entry(const Drain& drain, int host, uint64_t from, uint64_t to, uint32_t trackers,
+                               bool busy) const;
   void check_log(DrainBurst& burst);
   int predict_ok(const Drain& drain) const;
 
@@ -603,7 +608,6 @@ class ReferenceModel : public Observer {
   bool request_high_ = false;
   uint64_t request_rise_ = kNever;
   uint64_t ack_rise_ = kNever;
-  std::array<uint64_t, kHosts> drain_streams_{};
   uint64_t ack_deadline_ = kNever;
   uint64_t ack_checked_ = 0;
 };

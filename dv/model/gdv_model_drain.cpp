@@ -68,7 +68,6 @@ void ReferenceModel::drain_reset(uint64_t cycle, bool asserted) {
   ack_rise_ = kNever;
   ack_deadline_ = kNever;
   ack_checked_ = 0;
-  drain_streams_.fill(0);
   drain_in_reset_ = asserted;
   if (asserted) drain_reset_cycle_ = cycle;
   // the release reaches the logic two edges after rst_n is sampled high
@@ -135,7 +134,7 @@ void ReferenceModel::drain_step(uint64_t cycle) {
   check_drain_level(cycle, 0, "drain_bridge_quiesce_req", request, now.request);
   check_drain_level(cycle, 1, "drain_done", seen_done_, now.done);
   check_drain_level(cycle, 2, "drain_ok", seen_ok_, now.ok);
-  check_drain_level(cycle, 3, "drain_irq", seen_irq_, now.irq);
+  check_drain_level(cycle, 3, "drain_irq", seen_irq_, seen_irq_ == now.irq_early ? now.irq_early : now.irq);
 
   DrainRegs next = now;
   uint32_t sets = 0;
@@ -162,8 +161,13 @@ void ReferenceModel::drain_step(uint64_t cycle) {
   bool start = false;
   bool releasing = false;
   uint32_t cleared = 0;
-  if (access) drain_apb_access(*access, power_trigger, next, start, releasing, cleared);
-  if (access) drain_apb_queue_.pop_front();
+  ApbEvent read;
+  const bool reading = access && !access->write && aligned_register(access->addr);
+  if (access) {
+    read = *access;
+    drain_apb_access(*access, power_trigger, next, start, releasing, cleared);
+    drain_apb_queue_.pop_front();
+  }
 
   // log responses of this cycle; any that the sequencer does not wait for are dropped
   const BEvent* response = nullptr;
@@ -262,6 +266,8 @@ void ReferenceModel::drain_step(uint64_t cycle) {
   // status and interrupt; a set in the cycle of a write of 1 wins
   next.status = ((now.status & ~cleared) | sets) & kStatusMask;
   next.irq = (now.status & now.irq_enable & kStatusMask) != 0;
+  next.irq_early = ((now.status | sets) & now.irq_enable & kStatusMask) != 0;
+  if (reading) check_drain_read(read, next);
 
   drain_prev_ = now;
   drain_regs_ = next;
@@ -295,6 +301,27 @@ void ReferenceModel::drain_trigger(uint64_t cycle, bool power, bool start, Drain
 }
 
 // firmware port
+
+// The data may be taken in either access cycle, and the acknowledge bit may lag its input by one more. A status
+// bit, a glitch count or a measured time is set or written in a named cycle, and is allowed from that cycle or
+// the next one.
+void ReferenceModel::check_drain_read(const ApbEvent& ev, const DrainRegs& next) {
+  const bool written = ev.addr == GDV_DRAIN_REG_STATUS || ev.addr == GDV_DRAIN_REG_ACK_TIME ||
+                       ev.addr == GDV_DRAIN_REG_DONE_TIME || ev.addr == GDV_DRAIN_REG_GLITCH_COUNT;
+  const DrainRegs* snapshots[3] = {&drain_prev_, &drain_regs_, &next};
+  const bool acks[3][2] = {{ack_history_[0], ack_history_[1]}, {seen_ack_, ack_history_[0]}, {seen_ack_, seen_ack_}};
+  std::string expected;
+  for (int which = 0; which < (written ? 3 : 2); ++which) {
+    for (bool ack : acks[which]) {
+      const uint32_t value = drain_register(*snapshots[which], ev.addr, ack);
+      if (value == ev.rdata) return;
+      const std::string text = hex(value);
+      if (expected.find(text) == std::string::npos) expected += (expected.empty() ? "" : " or ") + text;
+    }
+  }
+  fail(ev.cycle, "drain APB read " + hex(ev.addr) + " in " + state_name(drain_regs_.state) + ": read " +
+                     hex(ev.rdata) + ", expected " + expected);
+}
 
 uint32_t ReferenceModel::drain_register(const DrainRegs& regs, uint16_t addr, bool ack) const {
   switch (addr) {
@@ -353,21 +380,6 @@ void ReferenceModel::drain_apb_access(const ApbEvent& ev, bool trigger, DrainReg
   }
   if (!ev.write) {
     expect_error(false, "the register is mapped");
-
-    // the data may be taken in either access cycle, and the acknowledge bit may lag its input by one more
-    bool matched = false;
-    std::string expected;
-    const DrainRegs* snapshots[2] = {&drain_prev_, &now};
-    for (int which = 0; which < 2; ++which) {
-      for (int lag = 0; lag < 2; ++lag) {
-        const bool ack = which == 1 ? (lag == 0 ? seen_ack_ : ack_history_[0]) : ack_history_[lag];
-        const uint32_t value = drain_register(*snapshots[which], ev.addr, ack);
-        if (value == ev.rdata) matched = true;
-        const std::string text = hex(value);
-        if (expected.find(text) == std::string::npos) expected += (expected.empty() ? "" : " or ") + text;
-      }
-    }
-    if (!matched) fail(cycle, context + ": read " + hex(ev.rdata) + ", expected " + expected);
     return;
   }
   if (ev.strb != 0xF) {
@@ -465,7 +477,9 @@ void ReferenceModel::on_quiesce_req(const LevelEvent& ev) {
     ack_rise_ = kNever;
     ack_deadline_ = kNever;
     ack_checked_ = 0;
-    for (int host = 0; host < kHosts; ++host) drain_streams_[host] = hosts_[host].next_stream;
+    if (!drains_.empty() && drains_.back().t0 == ev.cycle) {
+      for (int host = 0; host < kHosts; ++host) drains_.back().streams[host] = hosts_[host].next_stream;
+    }
   } else if (!ev.level) {
     request_high_ = false;
   }
@@ -474,7 +488,10 @@ void ReferenceModel::on_quiesce_req(const LevelEvent& ev) {
 void ReferenceModel::on_quiesce_ack(const LevelEvent& ev) {
   advance(ev.cycle);
   seen_ack_ = ev.level;
-  if (ev.level && request_high_ && ack_rise_ == kNever) ack_rise_ = ev.cycle;
+  if (ev.level && request_high_ && ack_rise_ == kNever) {
+    ack_rise_ = ev.cycle;
+    if (!drains_.empty() && drains_.back().t0 == request_rise_) drains_.back().ack_rise = ev.cycle;
+  }
 }
 
 void ReferenceModel::on_drain_done(const LevelEvent& ev) {
@@ -690,8 +707,8 @@ void ReferenceModel::check_ack_deadline(uint64_t cycle) {
 // log contents
 
 // the bridge stays quiescent once it has acknowledged, so entries read after that are exact
-bool ReferenceModel::entry_exact(uint64_t from) const {
-  return request_rise_ != kNever && ack_rise_ != kNever && ack_rise_ > request_rise_ && ack_rise_ <= from;
+bool ReferenceModel::entry_exact(const Drain& drain, uint64_t from) const {
+  return drain.ack_rise != kNever && drain.ack_rise <= from;
 }
 
 std::set<bool> ReferenceModel::error_pending_values(int host, int group_index, uint64_t from, uint64_t to,
@@ -725,11 +742,11 @@ std::set<bool> ReferenceModel::error_pending_values(int host, int group_index, u
   return {false, true};
 }
 
-std::string ReferenceModel::check_entry(int host, int group_index, uint64_t from, uint64_t to, uint32_t seq,
-                                        bool last_error, bool error_pending) const {
+std::string ReferenceModel::check_entry(const Drain& drain, int host, int group_index, uint64_t from, uint64_t to,
+                                        uint32_t seq, bool last_error, bool error_pending) const {
   const Group& group = hosts_[host].groups[group_index];
-  const uint64_t point = request_rise_;
-  const bool exact = entry_exact(from);
+  const uint64_t point = drain.t0;
+  const bool exact = entry_exact(drain, from);
   uint64_t total = 0;
   for (const Flush& flush : group.flushes) total += flush.handshake <= point;
 
@@ -774,7 +791,7 @@ std::string ReferenceModel::check_entry(int host, int group_index, uint64_t from
     if (flush.reported) {
       statuses.insert(flush.status);
     } else {
-      statuses = flush_status(host, group_index, flush, exact ? ack_rise_ : to);
+      statuses = flush_status(host, group_index, flush, exact ? drain.ack_rise : to);
     }
     if (!statuses.count(last_error ? 2 : 1)) {
       return "last_error " + std::to_string(last_error) + ", but sequence " + std::to_string(flush.seq) +
@@ -789,10 +806,10 @@ std::string ReferenceModel::check_entry(int host, int group_index, uint64_t from
   return {};
 }
 
-std::string ReferenceModel::check_host_entry(int host, uint64_t from, uint64_t to, uint32_t trackers,
-                                             bool busy) const {
-  const uint64_t point = request_rise_;
-  if (entry_exact(from)) {
+std::string ReferenceModel::check_host_entry(const Drain& drain, int host, uint64_t from, uint64_t to,
+                                             uint32_t trackers, bool busy) const {
+  const uint64_t point = drain.t0;
+  if (entry_exact(drain, from)) {
     if (trackers != 0 || busy) {
       return "trackers " + std::to_string(trackers) + " busy " + std::to_string(busy) +
              " after the quiesce was acknowledged, expected none";
@@ -832,7 +849,7 @@ std::string ReferenceModel::check_host_entry(int host, uint64_t from, uint64_t t
 
   // busy is low once a request at least as late as the host's last before the drain point has passed the
   // ordering point and the register queue has drained
-  const uint64_t streams = drain_streams_[host];
+  const uint64_t streams = drain.streams[host];
   bool settled = true;
   if (streams > 0) {
     const auto& sightings = state.horizon;
@@ -921,16 +938,16 @@ void ReferenceModel::check_log(DrainBurst& burst) {
       const int entry = host * kGroups + group;
       const uint64_t from = drain.gather_start + entry;
       const uint32_t seq = log_word(data, GDV_DRAIN_LOG_WORD_SEQ(host, group));
-      const std::string error = check_entry(host, group, from, from + kStatusLatency, seq, (errors >> entry) & 1,
-                                            (errors >> (16 + entry)) & 1);
+      const std::string error = check_entry(drain, host, group, from, from + kStatusLatency, seq,
+                                            (errors >> entry) & 1, (errors >> (16 + entry)) & 1);
       if (!error.empty()) {
         fail(cycle, context + " host " + std::to_string(host) + " group " + std::to_string(group) + ": " + error);
       }
     }
     const uint64_t from = drain.gather_start + uint64_t(host) * kGroups;
     const uint32_t trackers = GDV_DRAIN_LOG_TRACKERS(log_word(data, GDV_DRAIN_LOG_WORD_TRACKERS), host);
-    const std::string error =
-        check_host_entry(host, from, from + kGroups - 1 + kStatusLatency, trackers, (busy_word >> host) & 1);
+    const std::string error = check_host_entry(drain, host, from, from + kGroups - 1 + kStatusLatency, trackers,
+                                               (busy_word >> host) & 1);
     if (!error.empty()) fail(cycle, context + " host " + std::to_string(host) + ": " + error);
   }
 }
@@ -947,7 +964,7 @@ int ReferenceModel::predict_ok(const Drain& drain) const {
     for (int group = 0; group < kGroups; ++group) {
       const uint64_t from = drain.gather_start + uint64_t(host) * kGroups + group;
       uint64_t total = 0;
-      for (const Flush& flush : hosts_[host].groups[group].flushes) total += flush.handshake <= request_rise_;
+      for (const Flush& flush : hosts_[host].groups[group].flushes) total += flush.handshake <= drain.t0;
       const std::set<bool> pending = error_pending_values(host, group, from, from + kStatusLatency, total);
       if (!pending.count(false)) return 0;
       any_may |= pending.count(true) != 0;
