@@ -586,7 +586,7 @@ class ReferenceModel : public Observer {
   DrainRegs drain_prev_;
   uint64_t drain_next_cycle_ = 0;
   uint64_t drain_active_ = kNever;
-  uint64_t drain_reset_cycle_ = kNever;
+  uint64_t drain_release_cycle_ = kNever;
   bool drain_in_reset_ = true;
   bool drain_frozen_ = false;
   bool power_low_ = false;

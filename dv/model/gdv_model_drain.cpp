@@ -69,7 +69,7 @@ void ReferenceModel::drain_reset(uint64_t cycle, bool asserted) {
   ack_deadline_ = kNever;
   ack_checked_ = 0;
   drain_in_reset_ = asserted;
-  if (asserted) drain_reset_cycle_ = cycle;
+  if (!asserted) drain_release_cycle_ = cycle;
   // the release reaches the logic two edges after rst_n is sampled high
   drain_active_ = asserted ? kNever : cycle + 2;
 }
@@ -108,8 +108,8 @@ void ReferenceModel::drain_step(uint64_t cycle) {
 
   const bool active = drain_active_ != kNever && cycle >= drain_active_;
   if (!active) {
-    // outputs go low with the reset, which the harness may see one cycle late
-    if (cycle > drain_reset_cycle_) {
+    // levels are reported again from the release on, and must all be low until the logic leaves reset
+    if (!drain_in_reset_ && cycle >= drain_release_cycle_) {
       check_drain_level(cycle, 0, "drain_bridge_quiesce_req", request, false);
       check_drain_level(cycle, 1, "drain_done", seen_done_, false);
       check_drain_level(cycle, 2, "drain_ok", seen_ok_, false);

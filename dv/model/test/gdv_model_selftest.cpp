@@ -732,6 +732,31 @@ void drain_with_write(Driver& d, uint64_t ack_cycle, uint64_t ar_cycle) {
   }
 }
 
+// a reset during QUIESCE; the request is seen low again from the release, when the observer reports levels again
+void reset_in_drain(Driver& d, bool request_seen_low) {
+  d.at(10);
+  d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_START);
+  d.at(11);
+  d.request(true);
+  gdv::ResetEvent event;
+  event.cycle = 14;
+  event.asserted = true;
+  d.model.on_reset(event);
+  event.cycle = 20;
+  event.asserted = false;
+  d.model.on_reset(event);
+  d.at(20);
+  if (request_seen_low) d.request(false);
+  d.at(23);
+  d.drain_read(GDV_DRAIN_REG_COUNT, 0);
+  d.at(25);
+  d.reg_read(0, 0x000, 0x47440100);
+  d.at(30);
+  d.drain_read(GDV_DRAIN_REG_STATE, 0);
+  d.at(32);
+  d.end();
+}
+
 struct Case {
   const char* name;
   bool expect_mismatch;
@@ -1323,6 +1348,8 @@ std::vector<Case> cases() {
                   [](Driver& d) { drain_with_write(d, 34, 0); }});
   list.push_back({"host AR one cycle after the drain point", true, [](Driver& d) { drain_with_write(d, 37, 27); }});
   list.push_back({"host AR at the drain point", true, [](Driver& d) { drain_with_write(d, 37, 26); }});
+  list.push_back({"reset in the middle of a drain", false, [](Driver& d) { reset_in_drain(d, true); }});
+  list.push_back({"request still high after a reset", true, [](Driver& d) { reset_in_drain(d, false); }});
 
   list.push_back({"transfer accepted in reset", true, [](Driver& d) {
                     gdv::ResetEvent event;
