@@ -525,6 +525,7 @@ class ReferenceModel : public Observer {
   void check_drain_read(const ApbEvent& ev, const DrainRegs& next);
   void check_drain_level(uint64_t cycle, int signal, const char* name, bool seen, bool expected);
   void check_refused(const AddrEvent& ev, const char* channel);
+  uint64_t segment_drop(const Segment& segment) const;
   void quiescence(uint64_t point, uint64_t& lo, uint64_t& hi, std::string& holder) const;
   void check_ack_rise(uint64_t cycle);
   void check_ack_deadline(uint64_t cycle);

@@ -579,6 +579,18 @@ void ReferenceModel::check_refused(const AddrEvent& ev, const char* channel) {
                      std::to_string(request_rise_ + 1));
 }
 
+// A write segment is dropped at a link fall after its acceptance unless its last W beat came before the fall.
+// The model marks it only once that beat is seen, which on a dead link may be long after the fall.
+uint64_t ReferenceModel::segment_drop(const Segment& segment) const {
+  if (!segment.write || segment.issued) return kNever;
+  const uint64_t fall = fall_after(segment.host, segment.lookup_cycle);
+  if (fall == kNever || segment.dropped) return fall;
+  auto found = requests_.find(segment.request);
+  if (found == requests_.end()) return kNever;
+  const Request& req = found->second;
+  return !req.complete || req.last_w_cycle >= fall ? fall : kNever;
+}
+
 // Bounds on the end of the cycle by which the bridge is quiescent for the requests accepted up to the point:
 // lo is the earliest cycle at whose end it can be (kNever while some write has no B yet), hi one by which it
 // surely is (kNever while the model cannot tell). holder names what sets lo.
@@ -641,7 +653,8 @@ void ReferenceModel::quiescence(uint64_t point, uint64_t& lo, uint64_t& hi, std:
       if (found == segments_.end()) continue;
       const Segment& segment = found->second;
       if (segment.lookup_cycle > point) continue;
-      const uint64_t finish = segment.dropped ? fall_after(host, segment.lookup_cycle) : segment.b_cycle;
+      const uint64_t drop = segment_drop(segment);
+      const uint64_t finish = drop != kNever ? drop : segment.b_cycle;
       if (finish != kNever && finish < point) break;
       later(finish, finish,
             "host " + std::to_string(host) + " memory write to " + hex(segment.row_addr) + " until its memory B");
@@ -723,12 +736,8 @@ std::set<bool> ReferenceModel::error_pending_values(int host, int group_index, u
     auto found = segments_.find(id);
     if (found == segments_.end()) return;
     const Segment& segment = found->second;
-    uint64_t error = kNever;
-    if (segment.dropped) {
-      error = fall_after(host, segment.lookup_cycle);
-    } else if (segment.b_cycle != kNever && segment.b_resp != Resp::okay) {
-      error = segment.b_cycle;
-    }
+    uint64_t error = segment_drop(segment);
+    if (error == kNever && segment.b_cycle != kNever && segment.b_resp != Resp::okay) error = segment.b_cycle;
     if (error == kNever) return;
     if (error <= from) must = true;
     if (error <= to) may = true;
@@ -827,7 +836,8 @@ std::string ReferenceModel::check_host_entry(const Drain& drain, int host, uint6
     if (found == segments_.end()) continue;
     const Segment& segment = found->second;
     if (segment.lookup_cycle > point) continue;
-    const uint64_t finish = segment.dropped ? fall_after(host, segment.lookup_cycle) : segment.b_cycle;
+    const uint64_t drop = segment_drop(segment);
+    const uint64_t finish = drop != kNever ? drop : segment.b_cycle;
     if (finish != kNever && finish < from) break;
     ++hi;
     if (segment.aw_cycle <= from && (finish == kNever || finish > to)) ++lo;

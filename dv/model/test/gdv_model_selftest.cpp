@@ -757,6 +757,43 @@ void reset_in_drain(Driver& d, bool request_seen_low) {
   d.end();
 }
 
+// a persistent write lost with SLVERR and the error record of its flush, then a clean drain whose log must show
+// the group's last error and its pending error
+void drain_after_error(Driver& d, uint32_t errors_word) {
+  map_window(d);
+  setup_group(d);
+  write_64(d, pattern(64, 5), Resp::slverr);
+  d.reg_write(0, 0x010, (1u << 16) | 0x07);
+  d.tick(3);
+  d.record(0, kRecordAddr, 1, 0x07, 1, 2);
+  d.message(0, kMessageAddr, 0x55);
+  const uint64_t c = d.cycle;
+  d.drain_write(GDV_DRAIN_REG_CTRL, GDV_DRAIN_CTRL_LOG_EN);
+  d.at(c + 2);
+  d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_START);
+  d.at(c + 3);
+  d.request(true);
+  d.at(c + 6);
+  d.ack(true);
+  const std::array<uint8_t, 128> log =
+      drain_log({GDV_DRAIN_LOG_SIGNATURE, 0, 1,
+                 GDV_DRAIN_LOG_FLAG_CAUSE_START | GDV_DRAIN_LOG_FLAG_CLEAN |
+                     ((errors_word >> 16) == 0 ? GDV_DRAIN_LOG_FLAG_PROTECTED : 0),
+                 3, 3, errors_word},
+                {0, (1u << 16) | 1});
+  d.at(c + 26);
+  d.log_aw(1, 0);
+  d.log_w(log, 0);
+  d.at(c + 27);
+  d.log_w(log, 1);
+  d.at(c + 30);
+  d.log_b(1);
+  d.at(c + 31);
+  d.done(true);
+  d.at(c + 33);
+  d.end();
+}
+
 struct Case {
   const char* name;
   bool expect_mismatch;
@@ -1348,6 +1385,11 @@ std::vector<Case> cases() {
                   [](Driver& d) { drain_with_write(d, 34, 0); }});
   list.push_back({"host AR one cycle after the drain point", true, [](Driver& d) { drain_with_write(d, 37, 27); }});
   list.push_back({"host AR at the drain point", true, [](Driver& d) { drain_with_write(d, 37, 26); }});
+  list.push_back({"drain log shows the group's last error and pending error", false, [](Driver& d) {
+                    drain_after_error(d, GDV_DRAIN_LOG_LAST_ERROR(0, 1) | GDV_DRAIN_LOG_ERROR_PENDING(0, 1));
+                  }});
+  list.push_back({"drain log without the pending error of a lost write", true,
+                  [](Driver& d) { drain_after_error(d, GDV_DRAIN_LOG_LAST_ERROR(0, 1)); }});
   list.push_back({"reset in the middle of a drain", false, [](Driver& d) { reset_in_drain(d, true); }});
   list.push_back({"request still high after a reset", true, [](Driver& d) { reset_in_drain(d, false); }});
 
