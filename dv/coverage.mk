@@ -25,7 +25,7 @@ COV_BRANCH_GOAL := 90
 COV_MAKE := $(MAKE) --no-print-directory -f Makefile $(if $(filter dv/coverage.mk,$(shell grep -o 'dv/coverage.mk' Makefile)),,-f dv/coverage.mk)
 
 # unit of every rtl file, from the per-unit file lists
-COV_UNITS := common ingress tracker flush sched route regs outbound
+COV_UNITS := common ingress tracker flush sched route regs outbound drain
 COV_UNIT_MAP := $(foreach unit,$(COV_UNITS),$(addprefix rtl/,$(addsuffix =$(unit),$(filter %.sv,$(shell cat rtl/$(unit).f))))) \
   rtl/gdv_top.sv=top $(addsuffix =ram_map,$(wildcard rtl/asap7/*.sv))
 
@@ -49,7 +49,7 @@ module gdv_coverage_dump;
   end
 endmodule
 
-bind gdv_top gdv_coverage_dump u_coverage_dump ();
+bind gdv_tb_top gdv_coverage_dump u_coverage_dump ();
 endef
 
 # summary of the merged points, per rtl file and unit, with the waivers applied
@@ -299,19 +299,19 @@ $(COV_BUILD)/testbench.vlt: dv/coverage.mk
 	@mkdir -p $(@D)
 	$(file >$@,$(COV_TESTBENCH_VLT))
 
-$(COV_TOP_OBJ)/Vgdv_top.mk: $(TOP_RTL) $(COV_BUILD)/gdv_coverage_dump.sv $(COV_BUILD)/testbench.vlt $(TB_SOURCES) \
+$(COV_TOP_OBJ)/Vgdv_tb_top.mk: $(TOP_RTL) $(COV_BUILD)/gdv_coverage_dump.sv $(COV_BUILD)/testbench.vlt $(TB_SOURCES) \
   $(MODEL_SOURCES)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VFLAGS) $(COV_FLAGS) $(COV_BUILD)/gdv_coverage_dump.sv -Mdir $(COV_TOP_OBJ) -o Vgdv_top \
+	$(VERILATOR) $(TOP_VFLAGS) $(COV_FLAGS) $(COV_BUILD)/gdv_coverage_dump.sv -Mdir $(COV_TOP_OBJ) -o Vgdv_tb_top \
 	  $(abspath $(TB_SOURCES) $(MODEL_SOURCES)) > $(COV_BUILD)/top_build.log 2>&1
 
-$(COV_TOP_OBJ)/Vgdv_top: $(COV_TOP_OBJ)/Vgdv_top.mk $(TB_SOURCES) $(MODEL_SOURCES) $(TB_HEADERS)
-	$(MAKE) -C $(COV_TOP_OBJ) -f Vgdv_top.mk -j $(TOP_JOBS) OPT_FAST=-O1 OPT_SLOW=-O0 Vgdv_top \
+$(COV_TOP_OBJ)/Vgdv_tb_top: $(COV_TOP_OBJ)/Vgdv_tb_top.mk $(TB_SOURCES) $(MODEL_SOURCES) $(TB_HEADERS)
+	$(MAKE) -C $(COV_TOP_OBJ) -f Vgdv_tb_top.mk -j $(TOP_JOBS) OPT_FAST=-O1 OPT_SLOW=-O0 Vgdv_tb_top \
 	  >> $(COV_BUILD)/top_build.log 2>&1
 
-coverage-top: $(COV_TOP_OBJ)/Vgdv_top
+coverage-top: $(COV_TOP_OBJ)/Vgdv_tb_top
 	@mkdir -p $(COV_DATA) $(COV_BUILD)/results
-	python3 dv/tb/run_tests.py --binary $(COV_TOP_OBJ)/Vgdv_top --cases dv/tests/cases/regression.list \
+	python3 dv/tb/run_tests.py --binary $(COV_TOP_OBJ)/Vgdv_tb_top --cases dv/tests/cases/regression.list \
 	  --known dv/tests/known_issues.txt --jobs $(TOP_JOBS) --timeout 600 --log-dir $(COV_BUILD)/logs \
 	  --results $(COV_BUILD)/results/top.txt > $(COV_BUILD)/top_run.log 2>&1 \
 	  || { tail -n 1 $(COV_BUILD)/top_run.log; exit 1; }

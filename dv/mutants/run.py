@@ -14,7 +14,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from draw import ROOT, TABLE, UNITS, read_table, write_table  # noqa: E402
 
 MAKE = ["make", "--no-print-directory", "-f", "Makefile", "-f", "dv/mutants/mutants.mk"]
-TOP_BINARY = os.path.join("build", "harness", "obj", "Vgdv_top")
+TOP_BINARY = os.path.join("build", "harness", "obj", "Vgdv_tb_top")
 
 
 def copy_tree(destination):

@@ -3,7 +3,7 @@
 #include <cstdio>
 #include <cstring>
 
-#include "Vgdv_top.h"
+#include "Vgdv_tb_top.h"
 #include "gdv_bits.h"
 #include "gdv_logger.h"
 #include "verilated.h"
@@ -56,7 +56,7 @@ Env::Env(uint64_t seed, int argc, char** argv) : random(seed ^ 0x5EEDull) {
   for (int index = 1; index < argc; ++index) {
     if (std::strcmp(argv[index], "+assert_off") == 0) context_->assertOn(false);
   }
-  top_ = std::make_unique<Vgdv_top>(context_.get(), "top");
+  top_ = std::make_unique<Vgdv_tb_top>(context_.get(), "top");
   for (int index = 0; index < kHosts; ++index) {
     host[index] = std::make_unique<AxiMaster>("host " + std::to_string(index), seed * 16 + index);
     host_memory[index] = std::make_unique<HostMemory>(index, seed * 16 + 4 + index);
@@ -103,6 +103,7 @@ Env::Env(uint64_t seed, int argc, char** argv) : random(seed ^ 0x5EEDull) {
   const bool assertions = context_->assertOn();
   context_->assertOn(false);
   top_->rst_n = 1;
+  top_->pwr_fail_n = 1;
   for (int edge = 0; edge < 8; ++edge) {
     top_->clk = edge & 1;
     top_->eval();
@@ -167,7 +168,7 @@ void Env::start(uint64_t reset_cycles) {
 void Env::set_link(int index, bool up) { link_up_[index] = up; }
 
 void Env::drive_inputs() {
-  Vgdv_top& top = *top_;
+  Vgdv_tb_top& top = *top_;
   top.rst_n = !reset_low_;
   uint8_t link = 0;
   for (int index = 0; index < kHosts; ++index) link |= uint8_t(link_up_[index]) << index;
@@ -253,7 +254,7 @@ void Env::drive_inputs() {
 }
 
 void Env::sample_outputs() {
-  const Vgdv_top& top = *top_;
+  const Vgdv_tb_top& top = *top_;
   for (int h = 0; h < kHosts; ++h) {
     AxiResponsePins& in = host_in_response_[h];
     in.aw_ready = get_bits(top.hin_awready, h, 1);

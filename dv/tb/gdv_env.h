@@ -13,7 +13,7 @@
 #include "gdv_scoreboard.h"
 
 class VerilatedContext;
-class Vgdv_top;
+class Vgdv_tb_top;
 
 namespace gdv {
 
@@ -116,7 +116,7 @@ class Env {
   void agents_observe();
 
   std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vgdv_top> top_;
+  std::unique_ptr<Vgdv_tb_top> top_;
   std::unique_ptr<Observer> model_;
   std::unique_ptr<Observer> logger_;
   std::vector<Observer*> observers_;
