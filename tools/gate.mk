@@ -67,23 +67,23 @@ gate-reset:
 	echo "$$line" > $(GATE_RESULTS)/reset.txt; echo "$$line"; \
 	case $$line in PASS*) ;; *) exit 1 ;; esac
 
-# the c++ harness around the netlist, which keeps the ports of gdv_top
+# the c++ harness around the netlist, which keeps the ports of gdv_top, with the drain sequencer as rtl beside it
 gate-test:
 	@mkdir -p $(GATE_HARNESS) $(GATE_RESULTS)
 	@echo "FAIL gate_$(GATE_TEST): did not finish" > $(GATE_RESULTS)/test.txt
 	@echo "gate: building the harness, log in $(GATE_OUT)/harness/build.log"
 	@start=$$(date +%s); \
 	{ $(GATE_VERILATE) --cc --exe -j $(GATE_JOBS) --x-initial unique --x-assign unique -Wno-fatal \
-	    $(GATE_CELLS) $(GATE_MACROS) $(GATE_NETLIST_USED) --top-module gdv_top \
-	    -CFLAGS "-std=c++17 -O1 $(TB_DEFINES) -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model" \
-	    -Mdir $(GATE_HARNESS) -o Vgdv_top $(abspath $(TB_SOURCES) $(MODEL_SOURCES)) \
-	  && $(MAKE) -C $(GATE_HARNESS) -f Vgdv_top.mk -j $(GATE_JOBS) OPT_FAST=-O1 OPT_SLOW=-O0 Vgdv_top; \
+	    $(GATE_CELLS) $(GATE_MACROS) $(GATE_NETLIST_USED) rtl/gdv_pkg.sv -F rtl/drain.f dv/tb/gdv_tb_top.sv \
+	    --top-module gdv_tb_top -CFLAGS "-std=c++17 -O1 $(TB_DEFINES) -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model" \
+	    -Mdir $(GATE_HARNESS) -o Vgdv_tb_top $(abspath $(TB_SOURCES) $(MODEL_SOURCES)) \
+	  && $(MAKE) -C $(GATE_HARNESS) -f Vgdv_tb_top.mk -j $(GATE_JOBS) OPT_FAST=-O1 OPT_SLOW=-O0 Vgdv_tb_top; \
 	} > $(GATE_OUT)/harness/build.log 2>&1 \
 	  || { tail -n 5 $(GATE_OUT)/harness/build.log; \
 	  echo "FAIL gate_$(GATE_TEST): the harness did not build" > $(GATE_RESULTS)/test.txt; exit 1; }; \
 	echo "gate: the harness took $$(( $$(date +%s) - start )) s to build"
 	@start=$$(date +%s); \
-	python3 dv/tb/run_tests.py --binary $(GATE_HARNESS)/Vgdv_top --cases dv/tests/cases/regression.list \
+	python3 dv/tb/run_tests.py --binary $(GATE_HARNESS)/Vgdv_tb_top --cases dv/tests/cases/regression.list \
 	  --only $(GATE_TEST) --jobs 1 --timeout $(GATE_TIMEOUT) --log-dir $(GATE_OUT)/harness/logs \
 	  --results $(GATE_OUT)/harness/results.txt > $(GATE_OUT)/harness/run.log 2>&1; \
 	status=$$?; wall=$$(( $$(date +%s) - start )); \
