@@ -41,7 +41,7 @@ const char* state_name(int state) {
   return state >= 0 && state <= release ? names[state] : "?";
 }
 
-// a 16-bit field that counts n, for some n in [lo, hi]; gives that n, or -1
+// the count n in [lo, hi] whose low 16 bits are the field, or -1
 int64_t unwrap(uint32_t field, uint64_t lo, uint64_t hi) {
   if (hi < lo) return -1;
   int64_t found = -1;
@@ -169,7 +169,7 @@ void ReferenceModel::drain_step(uint64_t cycle) {
     drain_apb_queue_.pop_front();
   }
 
-  // log responses of this cycle; any that the sequencer does not wait for are dropped
+  // log responses of this cycle, dropped unless the sequencer waits for one
   const BEvent* response = nullptr;
   while (!log_b_queue_.empty() && log_b_queue_.front().cycle < cycle) log_b_queue_.pop_front();
   if (!log_b_queue_.empty() && log_b_queue_.front().cycle == cycle) response = &log_b_queue_.front();
@@ -263,7 +263,7 @@ void ReferenceModel::drain_step(uint64_t cycle) {
   }
   if (response) log_b_queue_.pop_front();
 
-  // status and interrupt; a set in the cycle of a write of 1 wins
+  // status and interrupt, where a set in the cycle of a write of 1 wins
   next.status = ((now.status & ~cleared) | sets) & kStatusMask;
   next.irq = (now.status & now.irq_enable & kStatusMask) != 0;
   next.irq_early = ((now.status | sets) & now.irq_enable & kStatusMask) != 0;
@@ -302,7 +302,7 @@ void ReferenceModel::drain_trigger(uint64_t cycle, bool power, bool start, Drain
 
 // firmware port
 
-// The data may be taken in either access cycle, and the acknowledge bit may lag its input by one more. A status
+// the data may be taken in either access cycle, and the acknowledge bit may lag its input by one more. A status
 // bit, a glitch count or a measured time is set or written in a named cycle, and is allowed from that cycle or
 // the next one.
 void ReferenceModel::check_drain_read(const ApbEvent& ev, const DrainRegs& next) {
@@ -579,7 +579,7 @@ void ReferenceModel::check_refused(const AddrEvent& ev, const char* channel) {
                      std::to_string(request_rise_ + 1));
 }
 
-// A write segment is dropped at a link fall after its acceptance unless its last W beat came before the fall.
+// a write segment is dropped at a link fall after its acceptance unless its last W beat came before the fall.
 // The model marks it only once that beat is seen, which on a dead link may be long after the fall.
 uint64_t ReferenceModel::segment_drop(const Segment& segment) const {
   if (!segment.write || segment.issued) return kNever;
@@ -591,8 +591,8 @@ uint64_t ReferenceModel::segment_drop(const Segment& segment) const {
   return !req.complete || req.last_w_cycle >= fall ? fall : kNever;
 }
 
-// Bounds on the end of the cycle by which the bridge is quiescent for the requests accepted up to the point:
-// lo is the earliest cycle at whose end it can be (kNever while some write has no B yet), hi one by which it
+// bounds on the end of the cycle by which the bridge is quiescent for the requests accepted up to the point. lo
+// is the earliest cycle at whose end it can be (kNever while some write has no B yet), and hi one by which it
 // surely is (kNever while the model cannot tell). holder names what sets lo.
 void ReferenceModel::quiescence(uint64_t point, uint64_t& lo, uint64_t& hi, std::string& holder) const {
   lo = 0;
@@ -660,7 +660,7 @@ void ReferenceModel::quiescence(uint64_t point, uint64_t& lo, uint64_t& hi, std:
             "host " + std::to_string(host) + " memory write to " + hex(segment.row_addr) + " until its memory B");
     }
 
-    // flushes, every one that has a sequence, newest first; ready never falls along a ring
+    // flushes that have a sequence, newest first, since ready never falls along a ring
     for (int group_index = 0; group_index < kGroups; ++group_index) {
       const Group& group = state.groups[group_index];
       for (size_t index = group.flushes.size(); index-- > 0;) {
@@ -692,7 +692,7 @@ void ReferenceModel::check_ack_rise(uint64_t cycle) {
   }
 }
 
-// The acknowledge must rise at most four cycles after the bridge is quiescent with the registered request high.
+// the acknowledge must rise at most four cycles after the bridge is quiescent with the registered request high.
 // The model knows quiescence only to within the register queue and the flush completion after the last B, so
 // it allows kSettleCycles more, and checks only once it can tell that every request has been performed.
 void ReferenceModel::check_ack_deadline(uint64_t cycle) {
@@ -827,7 +827,7 @@ std::string ReferenceModel::check_host_entry(const Drain& drain, int host, uint6
   }
   const HostState& state = hosts_[host];
 
-  // Write trackers: lo counts segments issued to memory by the start of the window with no B before its end,
+  // write trackers: lo counts segments issued to memory by the start of the window with no B before its end,
   // hi those that may hold one at some cycle of it. B returns in order per host.
   uint32_t lo = 0;
   uint32_t hi = 0;
@@ -847,7 +847,7 @@ std::string ReferenceModel::check_host_entry(const Drain& drain, int host, uint6
     return "trackers " + std::to_string(trackers) + ", expected " + std::to_string(lo) + " to " + std::to_string(hi);
   }
 
-  // A write still waiting for W beats has either taken its trackers or not been performed.
+  // a write still waiting for W beats has either taken its trackers or not been performed.
   bool waiting_w = false;
   for (const auto& entry : requests_) {
     const Request& req = entry.second;
@@ -873,8 +873,8 @@ std::string ReferenceModel::check_host_entry(const Drain& drain, int host, uint6
   }
   if (settled && busy) return "busy set although every request of the host had been performed";
 
-  // busy is high while a read waits for a tracker that the host cannot get: it holds its limit of read trackers
-  // through the window, and the read has no earlier write to its lines to be held behind
+  // busy is high while a read waits for a read tracker that the host cannot get, because the host holds its limit
+  // of them through the window and the read has no earlier write to be held behind
   size_t held = 0;
   const Request* stuck = nullptr;
   for (const auto& entry : requests_) {

@@ -85,7 +85,7 @@ void Scoreboard::drain_snapshot(const PersistImage& image, uint64_t cycle) {
   snapshot(image, cycle);
 }
 
-// An acknowledged quiesce claims that every write accepted before the drain point has its memory B, so the
+// an acknowledged quiesce claims that every write accepted before the drain point has its memory B, so the
 // persistent ones without an error must all be in the snapshot.
 void Scoreboard::check_quiesced_writes(const PersistImage& image, uint64_t cycle) {
   for (int host = 0; host < kHosts; ++host) {

@@ -520,7 +520,7 @@ std::array<uint8_t, 128> drain_log(const std::vector<uint32_t>& words, const std
 
 constexpr uint64_t kLogAddr = 0x100200000ull;
 
-// START with logging on and an idle bridge: acknowledged 3 cycles after the request, B after 8 cycles of LOG
+// a START with logging on and an idle bridge: acknowledged 3 cycles after the request, B after 8 cycles of LOG
 void idle_drain(Driver& d, uint32_t ack_time_word, Resp log_resp, bool ok) {
   d.at(10);
   d.drain_write(GDV_DRAIN_REG_LOG_ID, 0x1234ABCD);
