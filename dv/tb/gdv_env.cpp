@@ -1,5 +1,6 @@
 #include "gdv_env.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 
@@ -7,6 +8,7 @@
 #include "gdv_bits.h"
 #include "gdv_logger.h"
 #include "verilated.h"
+#include "../../include/gdv_drain_regs.h"
 
 namespace gdv {
 
@@ -31,6 +33,63 @@ uint64_t window_xlat(int host, int window) { return (uint64_t(host + 1) << 40) +
 uint64_t record_address(int host, int group) { return 0x10000000ull + (uint64_t(host) << 20) + (uint64_t(group) << 8); }
 uint64_t msix_address(int host, int vector) { return 0xFEE00000ull + (uint64_t(host) << 12) + (uint64_t(vector) << 4); }
 uint32_t msix_data(int host, int vector) { return 0xA0000000u | (uint32_t(host) << 8) | uint32_t(vector); }
+
+// power supply and power controller
+
+void PowerSupply::pulse(uint64_t first, uint64_t cycles) {
+  if (cycles == 0) {
+    glitches_.push_back(first);
+    return;
+  }
+  spans_.emplace_back(first, first + cycles);
+}
+
+void PowerSupply::fail(uint64_t first) { spans_.emplace_back(first, ~uint64_t{0}); }
+
+void PowerSupply::restore(uint64_t first) {
+  std::vector<std::pair<uint64_t, uint64_t>> kept;
+  for (const auto& span : spans_) {
+    if (span.first >= first) continue;
+    kept.emplace_back(span.first, std::min(span.second, first));
+  }
+  spans_ = kept;
+  glitches_.erase(std::remove_if(glitches_.begin(), glitches_.end(), [first](uint64_t cycle) { return cycle >= first; }),
+                  glitches_.end());
+}
+
+bool PowerSupply::failing(uint64_t cycle) const {
+  for (const auto& span : spans_) {
+    if (cycle >= span.first && cycle < span.second) return true;
+  }
+  return false;
+}
+
+bool PowerSupply::glitch(uint64_t cycle) const {
+  return std::find(glitches_.begin(), glitches_.end(), cycle) != glitches_.end();
+}
+
+void PowerController::reset() {
+  done = ok = false;
+  drains = 0;
+  done_cycle = 0;
+  ok_at_done = false;
+  done_fall = 0;
+}
+
+void PowerController::observe(bool done_level, bool ok_level, uint64_t cycle) {
+  if (ok_level && !done_level && error_.empty())
+    error_ = "power controller: drain_ok high without drain_done at cycle " + std::to_string(cycle);
+  if (done && done_level && ok_level != ok && error_.empty())
+    error_ = "power controller: drain_ok changed while drain_done was high at cycle " + std::to_string(cycle);
+  if (done_level && !done) {
+    ++drains;
+    done_cycle = cycle;
+    ok_at_done = ok_level;
+  }
+  if (!done_level && done) done_fall = cycle;
+  done = done_level;
+  ok = ok_level;
+}
 
 // monitors
 
@@ -76,6 +135,17 @@ Env::Env(uint64_t seed, int argc, char** argv) : random(seed ^ 0x5EEDull) {
   fabric->on_read = [this](const MemRead& read) { scoreboard.mem_read(read); };
   firmware_apb = std::make_unique<ApbMaster>(seed * 16 + 9);
   firmware = std::make_unique<AxiMaster>("firmware", seed * 16 + 10);
+  drain_apb = std::make_unique<ApbMaster>(seed * 16 + 11);
+  drain_apb->error.clear();
+  fabric->log.on_write = [this](const MemWrite& write) { drain.log_writes.push_back(write); };
+  fabric->log.on_b = [this](const MemWrite& write) { drain.log_responses.push_back(write); };
+  fabric->on_snapshot = [this](const PersistImage& image, uint64_t cycle) {
+    scoreboard.drain_snapshot(image, cycle);
+    SnapshotEvent event;
+    event.cycle = cycle;
+    event.image = &image;
+    for (Observer* observer : observers_) observer->on_snapshot(event);
+  };
   bool use_model = true;
   for (int index = 1; index < argc; ++index) {
     if (std::strcmp(argv[index], "+no_model") == 0) use_model = false;
@@ -124,6 +194,8 @@ std::string Env::error() const {
   if (!fabric->error().empty()) return fabric->error();
   if (!firmware->error().empty()) return firmware->error();
   if (!firmware_apb->error.empty()) return firmware_apb->error;
+  if (!drain_apb->error.empty()) return "drain APB: " + drain_apb->error;
+  if (!power_controller.error().empty()) return power_controller.error();
   if (model_) {
     const std::string model_error = model_->first_error();
     if (!model_error.empty()) return "model: " + model_error;
@@ -145,15 +217,25 @@ void Env::assert_reset() {
   fabric->reset();
   firmware_apb->reset();
   firmware->reset();
+  drain_apb->reset();
   mem_serial_.fill(0);
   fw_serial_.fill(0);
+  log_serial_.fill(0);
   for (ChannelRule& rule : mem_rules_) rule.reset();
   for (ChannelRule& rule : fw_rules_) rule.reset();
+  for (ChannelRule& rule : log_rules_) rule.reset();
+  power_controller.reset();
+  drain.clear();
+  drain_levels_seen_.fill(false);
+  power_reported_low_ = false;
+  log_offer_waiting_ = false;
+  request_before_ = request_two_before_ = ack_before_ = false;
   scoreboard.reset();
 }
 
 void Env::release_reset() {
   reset_low_ = false;
+  cycles_since_reset_ = 0;
   last_progress_ = cycle_;
   reset_event_pending_ = true;
 }
@@ -251,6 +333,20 @@ void Env::drive_inputs() {
   top.apb_pwdata = apb_pins_.pwdata;
   top.apb_pstrb = apb_pins_.pstrb;
   top.apb_pprot = apb_pins_.pprot;
+
+  top.drain_apb_psel = drain_apb_pins_.psel;
+  top.drain_apb_penable = drain_apb_pins_.penable;
+  top.drain_apb_pwrite = drain_apb_pins_.pwrite;
+  top.drain_apb_paddr = static_cast<uint8_t>(drain_apb_pins_.paddr);
+  top.drain_apb_pwdata = drain_apb_pins_.pwdata;
+  top.drain_apb_pstrb = drain_apb_pins_.pstrb;
+  top.drain_apb_pprot = drain_apb_pins_.pprot;
+
+  top.log_awready = log_response_.aw_ready;
+  top.log_wready = log_response_.w_ready;
+  top.log_bvalid = log_response_.b_valid;
+  top.log_bid = log_response_.b_id;
+  top.log_bresp = log_response_.b_resp;
 }
 
 void Env::sample_outputs() {
@@ -329,6 +425,28 @@ void Env::sample_outputs() {
   apb_pready_ = top.apb_pready;
   apb_prdata_ = top.apb_prdata;
   apb_pslverr_ = top.apb_pslverr;
+
+  drain_apb_pready_ = top.drain_apb_pready;
+  drain_apb_prdata_ = top.drain_apb_prdata;
+  drain_apb_pslverr_ = top.drain_apb_pslverr;
+  MemRequestPins& log = log_request_;
+  log.aw_valid = top.log_awvalid;
+  log.aw_id = top.log_awid;
+  log.aw_addr = top.log_awaddr;
+  log.aw_len = top.log_awlen;
+  log.aw_size = top.log_awsize;
+  log.aw_burst = top.log_awburst;
+  log.aw_user = top.log_awuser;
+  log.w_valid = top.log_wvalid;
+  get_bytes(top.log_wdata, 0, 64, log.w_data.data());
+  log.w_strb = top.log_wstrb;
+  log.w_last = top.log_wlast;
+  log.b_ready = top.log_bready;
+  drain_request_ = top.drain_bridge_quiesce_req;
+  drain_ack_ = top.bridge_drain_quiesce_ack;
+  drain_done_ = top.drain_done;
+  drain_ok_ = top.drain_ok;
+  drain_irq_ = top.drain_irq;
 }
 
 void Env::check_rules() {
@@ -356,6 +474,7 @@ void Env::check_rules() {
         fw_response_.r_valid)
       fail("firmware port drives VALID or READY during reset at cycle " + std::to_string(cycle_));
     if (apb_pready_) fail("APB PREADY during reset at cycle " + std::to_string(cycle_));
+    check_drain_rules();
     return;
   }
 
@@ -408,6 +527,49 @@ void Env::check_rules() {
   words[1] = fw_response_.r_resp | (uint64_t(fw_response_.r_last) << 8);
   pack(fw_response_.r_data.data(), 32, words + 2);
   fw_rules_[4].check(fw_response_.r_valid, fw_request_.r_ready, words, 6, cycle_, "firmware R", error);
+  check_drain_rules();
+}
+
+void Env::check_drain_rules() {
+  const std::string when = " at cycle " + std::to_string(cycle_);
+  if (reset_low_) {
+    if (drain_request_) fail("quiesce request high during reset" + when);
+    if (drain_ack_) fail("quiesce acknowledge high during reset" + when);
+    if (log_request_.aw_valid || log_request_.w_valid || log_request_.b_ready)
+      fail("log port drives VALID or READY during reset" + when);
+    if (drain_apb_pready_) fail("drain APB PREADY during reset" + when);
+    if (drain_done_ || drain_ok_ || drain_irq_) fail("drain_done, drain_ok or drain_irq high during reset" + when);
+    return;
+  }
+
+  uint64_t words[12];
+  words[0] = log_request_.aw_id;
+  words[1] = log_request_.aw_addr;
+  words[2] = log_request_.aw_len | (uint64_t(log_request_.aw_size) << 8) | (uint64_t(log_request_.aw_burst) << 16) |
+             (uint64_t(log_request_.aw_user) << 24);
+  log_rules_[0].check(log_request_.aw_valid, log_response_.aw_ready, words, 3, cycle_, "log AW", error_);
+  pack(log_request_.w_data.data(), 64, words);
+  words[8] = log_request_.w_strb;
+  words[9] = log_request_.w_last;
+  log_rules_[1].check(log_request_.w_valid, log_response_.w_ready, words, 10, cycle_, "log W", error_);
+
+  // the sequencer leaves reset two edges after rst_n rises, and from then on BREADY is high
+  if (cycles_since_reset_ > 4 && !log_request_.b_ready) fail("log BREADY low out of reset" + when);
+
+  // the bridge refuses AW and AR while the registered request is high
+  if (request_before_) {
+    for (int h = 0; h < kHosts; ++h) {
+      if (host_in_response_[h].aw_ready || host_in_response_[h].ar_ready)
+        fail("host " + std::to_string(h) + " AWREADY or ARREADY high while the registered quiesce request is high" +
+             when);
+    }
+  }
+
+  // the acknowledge needs the request in the two cycles before, and holds while the request holds
+  if (drain_ack_ && !(request_before_ && request_two_before_))
+    fail("quiesce acknowledge high without the request in the two cycles before" + when);
+  if (ack_before_ && request_before_ && drain_request_ && !drain_ack_)
+    fail("quiesce acknowledge fell while the request stayed high" + when);
 }
 
 void Env::notify() {
@@ -594,6 +756,125 @@ void Env::agents_observe() {
   firmware->observe(fw_response_, cycle_);
   ApbOpPtr done = firmware_apb->observe(apb_pready_, apb_prdata_, apb_pslverr_);
   if (done) scoreboard.apb_done(*done);
+  drain_apb->observe(drain_apb_pready_, drain_apb_prdata_, drain_apb_pslverr_);
+  fabric->observe_log(log_request_, cycle_);
+  power_controller.observe(drain_done_, drain_ok_, cycle_);
+  fabric->observe_done(drain_done_, cycle_);
+}
+
+void Env::notify_drain() {
+  if (reset_low_) return;
+
+  // trace for the tests, and the scoreboard's view of the quiesce and the log
+  const bool request_changed = drain_request_ != request_before_;
+  const bool ack_changed = drain_ack_ != ack_before_;
+  if (request_changed) {
+    if (drain_request_) {
+      ++drain.requests;
+      drain.request_rise = cycle_;
+      drain.ack_seen = false;
+    } else {
+      drain.request_fall = cycle_;
+    }
+    scoreboard.quiesce_request(drain_request_, cycle_);
+  }
+  if (ack_changed) {
+    if (drain_ack_) {
+      drain.ack_rise = cycle_;
+      drain.ack_seen = true;
+    } else {
+      drain.ack_fall = cycle_;
+    }
+    scoreboard.quiesce_ack(drain_ack_, cycle_);
+  }
+  if (log_request_.aw_valid && !log_offer_waiting_) drain.log_offer = cycle_;
+  log_offer_waiting_ = log_request_.aw_valid && !log_response_.aw_ready;
+  if (drain_irq_ != drain_levels_seen_[4]) {
+    if (drain_irq_) {
+      ++drain.irq_rises;
+      drain.irq_rise = cycle_;
+    } else {
+      drain.irq_fall = cycle_;
+    }
+  }
+
+  const MemRequestPins& request = log_request_;
+  const MemResponsePins& reply = log_response_;
+  MemWEvent beat;
+  const bool beat_taken = request.w_valid && reply.w_ready;
+  if (beat_taken) {
+    beat.cycle = cycle_;
+    beat.serial = log_serial_[1]++;
+    beat.data = request.w_data;
+    beat.strb = request.w_strb;
+    beat.last = request.w_last;
+    scoreboard.log_beat(beat);
+  }
+
+  if (observers_.empty()) {
+    drain_levels_seen_ = {drain_request_, drain_ack_, drain_done_, drain_ok_, drain_irq_};
+    return;
+  }
+
+  if (drain_apb_pins_.psel && drain_apb_pins_.penable && drain_apb_pready_) {
+    ApbEvent event;
+    event.cycle = cycle_;
+    event.addr = drain_apb_pins_.paddr;
+    event.write = drain_apb_pins_.pwrite;
+    event.wdata = drain_apb_pins_.pwdata;
+    event.strb = drain_apb_pins_.pstrb;
+    event.prot = drain_apb_pins_.pprot;
+    event.rdata = drain_apb_prdata_;
+    event.slverr = drain_apb_pslverr_;
+    for (Observer* observer : observers_) observer->on_drain_apb(event);
+  }
+
+  if (!power_level_ || power_reported_low_) {
+    PowerEvent event;
+    event.cycle = cycle_;
+    event.failing = !power_level_;
+    for (Observer* observer : observers_) observer->on_power(event);
+    power_reported_low_ = !power_level_;
+  }
+
+  auto level = [this](int index, bool value, void (Observer::*call)(const LevelEvent&)) {
+    if (drain_levels_seen_[index] == value) return;
+    drain_levels_seen_[index] = value;
+    LevelEvent event;
+    event.cycle = cycle_;
+    event.level = value;
+    for (Observer* observer : observers_) (observer->*call)(event);
+  };
+  level(0, drain_request_, &Observer::on_quiesce_req);
+  level(1, drain_ack_, &Observer::on_quiesce_ack);
+
+  if (request.aw_valid && reply.aw_ready) {
+    AddrEvent event;
+    event.cycle = cycle_;
+    event.serial = log_serial_[0]++;
+    event.id = request.aw_id;
+    event.addr = request.aw_addr;
+    event.len = request.aw_len;
+    event.size = request.aw_size;
+    event.burst = request.aw_burst;
+    event.user = request.aw_user;
+    for (Observer* observer : observers_) observer->on_log_aw(event);
+  }
+  if (beat_taken) {
+    for (Observer* observer : observers_) observer->on_log_w(beat);
+  }
+  if (reply.b_valid && request.b_ready) {
+    BEvent event;
+    event.cycle = cycle_;
+    event.serial = log_serial_[2]++;
+    event.id = reply.b_id;
+    event.resp = static_cast<Resp>(reply.b_resp);
+    for (Observer* observer : observers_) observer->on_log_b(event);
+  }
+
+  level(2, drain_done_, &Observer::on_drain_done);
+  level(3, drain_ok_, &Observer::on_drain_ok);
+  level(4, drain_irq_, &Observer::on_drain_irq);
 }
 
 void Env::step() {
@@ -605,6 +886,8 @@ void Env::step() {
     mem_response_ = MemResponsePins{};
     fw_request_ = AxiRequestPins{};
     apb_pins_ = ApbPins{};
+    drain_apb_pins_ = ApbPins{};
+    log_response_ = MemResponsePins{};
   } else {
     for (int h = 0; h < kHosts; ++h) {
       host[h]->drive(host_in_request_[h]);
@@ -613,15 +896,31 @@ void Env::step() {
     fabric->drive(mem_response_, cycle_);
     firmware->drive(fw_request_);
     firmware_apb->drive(apb_pins_);
+    drain_apb->drive(drain_apb_pins_);
+    fabric->drive_log(log_response_, cycle_);
   }
 
   drive_inputs();
   top_->clk = 0;
   top_->eval();
+
+  // pwr_fail_n changes in the low phase, away from both edges
+  power_level_ = !power.failing(cycle_);
+  if (power.glitch(cycle_)) {
+    top_->pwr_fail_n = 0;
+    top_->eval();
+  }
+  top_->pwr_fail_n = power_level_;
+  top_->eval();
   context_->timeInc(1);
   sample_outputs();
   check_rules();
   notify();
+  notify_drain();
+  request_two_before_ = !reset_low_ && request_before_;
+  request_before_ = !reset_low_ && drain_request_;
+  ack_before_ = !reset_low_ && drain_ack_;
+  ++cycles_since_reset_;
   if (!reset_low_) {
     for (int h = 0; h < kHosts; ++h) {
       if (link_sampled_[h] && !link_up_[h]) {
@@ -720,6 +1019,97 @@ void Env::map_window(int index, int window, const WindowSetup& setup) {
   apb_write(reg::kApbHostBase + index * reg::kApbHostStride + reg::kApbWinSetEn, 1u << window);
 }
 
+// drain sequencer helpers
+
+ApbOpPtr Env::drain_apb_op(uint8_t addr, bool write, uint32_t data) {
+  auto op = std::make_shared<ApbOp>();
+  op->addr = addr;
+  op->write = write;
+  op->wdata = data;
+  drain_apb->submit(op);
+  return op;
+}
+
+void Env::drain_write(uint8_t addr, uint32_t data) {
+  ApbOpPtr op = drain_apb_op(addr, true, data);
+  if (!run_until([&] { return op->done; }, 1000)) {
+    if (error().empty()) fail("drain APB write to " + hex(addr) + " never completed");
+    return;
+  }
+  if (op->slverr) fail("drain APB write to " + hex(addr) + " got PSLVERR");
+}
+
+uint32_t Env::drain_read(uint8_t addr) {
+  ApbOpPtr op = drain_apb_op(addr, false, 0);
+  if (!run_until([&] { return op->done; }, 1000)) {
+    if (error().empty()) fail("drain APB read of " + hex(addr) + " never completed");
+    return 0;
+  }
+  if (op->slverr) fail("drain APB read of " + hex(addr) + " got PSLVERR");
+  return op->rdata;
+}
+
+void Env::drain_configure(const DrainSetup& setup) {
+  drain_write(GDV_DRAIN_REG_LOG_ID, setup.log_id);
+  drain_write(GDV_DRAIN_REG_LOG_ADDR_LO, static_cast<uint32_t>(setup.log_addr) & GDV_DRAIN_LOG_ADDR_LO_MASK);
+  drain_write(GDV_DRAIN_REG_LOG_ADDR_HI, static_cast<uint32_t>(setup.log_addr >> 32) & GDV_DRAIN_LOG_ADDR_HI_MASK);
+  drain_write(GDV_DRAIN_REG_FILTER, setup.filter);
+  drain_write(GDV_DRAIN_REG_LIMIT, setup.drain_limit);
+  drain_write(GDV_DRAIN_REG_LOG_LIMIT, setup.log_limit);
+  drain_write(GDV_DRAIN_REG_IRQ_EN, setup.irq_enable);
+  drain_write(GDV_DRAIN_REG_CTRL, (setup.power_fail ? GDV_DRAIN_CTRL_PF_EN : 0u) | (setup.log ? GDV_DRAIN_CTRL_LOG_EN : 0u));
+}
+
+ApbOpPtr Env::drain_command(uint32_t command) {
+  ApbOpPtr op = drain_apb_op(GDV_DRAIN_REG_CMD, true, command);
+  if (!run_until([&] { return op->done; }, 1000) && error().empty())
+    fail("drain APB write of DRAIN_CMD " + hex(command) + " never completed");
+  return op;
+}
+
+bool Env::wait_drain_done(uint64_t timeout) {
+  if (run_until([&] { return power_controller.done; }, timeout)) return true;
+  if (error().empty()) fail("drain_done not raised within " + std::to_string(timeout) + " cycles");
+  return false;
+}
+
+bool Env::wait_drain_idle(uint64_t timeout) {
+  const auto idle_state = [&] {
+    return !drain_request_ && !drain_ack_ && !power_controller.done && drain_apb->idle();
+  };
+  if (!run_until(idle_state, timeout)) {
+    if (error().empty()) fail("drain sequencer not back to idle within " + std::to_string(timeout) + " cycles");
+    return false;
+  }
+  const uint32_t state = drain_read(GDV_DRAIN_REG_STATE);
+  if (GDV_DRAIN_STATE_STATE(state) != GDV_DRAIN_STATE_IDLE && error().empty())
+    fail("DRAIN_STATE reads " + hex(state) + " after the release, not IDLE");
+  return error().empty();
+}
+
+DrainLog Env::read_drain_log(uint64_t addr) {
+  DrainLog words{};
+  const uint64_t base = addr & ~uint64_t{GDV_DRAIN_LOG_BYTES - 1};
+  for (int word = 0; word < 32; ++word) {
+    for (int byte = 0; byte < 4; ++byte)
+      words[word] |= uint32_t{fabric->memory().read(base + 4 * word + byte)} << (8 * byte);
+  }
+  return words;
+}
+
+DrainLog Env::snapshot_drain_log(uint64_t addr) const {
+  DrainLog words{};
+  const uint64_t base = addr & ~uint64_t{GDV_DRAIN_LOG_BYTES - 1};
+  for (int word = 0; word < 32; ++word) {
+    for (int byte = 0; byte < 4; ++byte) {
+      uint8_t value = 0;
+      fabric->snapshot().read(base + 4 * word + byte, &value, nullptr);
+      words[word] |= uint32_t{value} << (8 * byte);
+    }
+  }
+  return words;
+}
+
 // host helpers
 
 OpPtr Env::host_write(int index, uint32_t id, uint64_t addr, const std::vector<uint8_t>& bytes, uint8_t bar) {
@@ -781,7 +1171,7 @@ bool Env::idle() const {
   for (int h = 0; h < kHosts; ++h) {
     if (!host[h]->idle() || !host_memory[h]->idle()) return false;
   }
-  return fabric->idle() && firmware->idle() && firmware_apb->idle();
+  return fabric->idle() && firmware->idle() && firmware_apb->idle() && drain_apb->idle();
 }
 
 bool Env::finish(uint64_t timeout) {

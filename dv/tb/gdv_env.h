@@ -40,6 +40,78 @@ struct WindowSetup {
   int bar = 2;
 };
 
+// power supply on pwr_fail_n. The pin changes between clock edges, and the warning of cycle c is the level that
+// the rising edge ending cycle c samples.
+class PowerSupply {
+ public:
+  // warning at the edges of cycles first to first + cycles - 1; a length of 0 is a glitch that starts and ends
+  // between two edges, so no edge samples it
+  void pulse(uint64_t first, uint64_t cycles);
+  // warning from cycle first on, until a restore
+  void fail(uint64_t first);
+  // no warning from cycle first on
+  void restore(uint64_t first);
+  bool failing(uint64_t cycle) const;
+  bool glitch(uint64_t cycle) const;
+
+ private:
+  std::vector<std::pair<uint64_t, uint64_t>> spans_;
+  std::vector<uint64_t> glitches_;
+};
+
+// power controller on drain_done and drain_ok
+class PowerController {
+ public:
+  void reset();
+  void observe(bool done, bool ok, uint64_t cycle);
+  const std::string& error() const { return error_; }
+
+  bool done = false;
+  bool ok = false;
+  // rises of drain_done since reset, and the first cycle and drain_ok of the last one
+  uint64_t drains = 0;
+  uint64_t done_cycle = 0;
+  bool ok_at_done = false;
+  uint64_t done_fall = 0;
+
+ private:
+  std::string error_;
+};
+
+// what the monitor saw of the last drain, cycles as in the observer events
+struct DrainTrace {
+  uint64_t requests = 0;
+  uint64_t request_rise = 0;
+  uint64_t request_fall = 0;
+  uint64_t ack_rise = 0;
+  uint64_t ack_fall = 0;
+  bool ack_seen = false;
+  uint64_t log_offer = 0;
+  // log bursts at their last W beat and at their B, since reset
+  std::vector<MemWrite> log_writes;
+  std::vector<MemWrite> log_responses;
+  uint64_t irq_rises = 0;
+  uint64_t irq_rise = 0;
+  uint64_t irq_fall = 0;
+
+  void clear() { *this = DrainTrace{}; }
+};
+
+// sequencer settings written by drain_configure
+struct DrainSetup {
+  uint32_t log_id = 0x5EC0001u;
+  uint64_t log_addr = 0xC00000001000ull;
+  uint32_t drain_limit = 0x100000;
+  uint32_t log_limit = 0x100000;
+  uint32_t filter = 16;
+  bool power_fail = true;
+  bool log = true;
+  uint32_t irq_enable = 0;
+};
+
+// the 128-byte drain log as 32 words, beat 0 in words 0-15
+using DrainLog = std::array<uint32_t, 32>;
+
 // address plan shared by the tests
 uint64_t window_base(int host, int window);
 uint64_t window_xlat(int host, int window);
@@ -70,6 +142,23 @@ class Env {
   uint32_t apb_read(uint16_t addr);
   void map_window(int host, int window, const WindowSetup& setup);
 
+  // drain sequencer
+  ApbOpPtr drain_apb_op(uint8_t addr, bool write, uint32_t data);
+  void drain_write(uint8_t addr, uint32_t data);
+  uint32_t drain_read(uint8_t addr);
+  void drain_configure(const DrainSetup& setup);
+  ApbOpPtr drain_command(uint32_t command);
+  bool wait_drain_done(uint64_t timeout = 100000);
+  bool wait_drain_idle(uint64_t timeout = 2000);
+  DrainLog read_drain_log(uint64_t addr);
+  DrainLog snapshot_drain_log(uint64_t addr) const;
+  void power_pulse(uint64_t cycles, uint64_t delay = 0) { power.pulse(cycle_ + delay, cycles); }
+  void power_fail() { power.fail(cycle_); }
+  void power_restore() { power.restore(cycle_); }
+  bool quiesce_request() const { return drain_request_; }
+  bool quiesce_ack() const { return drain_ack_; }
+  bool drain_irq() const { return drain_irq_; }
+
   // hosts
   OpPtr host_write(int host, uint32_t id, uint64_t addr, const std::vector<uint8_t>& bytes, uint8_t bar = 2);
   OpPtr host_read(int host, uint32_t id, uint64_t addr, int bytes, uint8_t bar = 2);
@@ -95,6 +184,10 @@ class Env {
   std::unique_ptr<Fabric> fabric;
   std::unique_ptr<ApbMaster> firmware_apb;
   std::unique_ptr<AxiMaster> firmware;
+  std::unique_ptr<ApbMaster> drain_apb;
+  PowerSupply power;
+  PowerController power_controller;
+  DrainTrace drain;
   Scoreboard scoreboard;
   Random random;
 
@@ -113,7 +206,9 @@ class Env {
   void sample_outputs();
   void check_rules();
   void notify();
+  void notify_drain();
   void agents_observe();
+  void check_drain_rules();
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vgdv_tb_top> top_;
@@ -141,6 +236,30 @@ class Env {
   bool apb_pready_ = false;
   uint32_t apb_prdata_ = 0;
   bool apb_pslverr_ = false;
+
+  // drain sequencer pins
+  ApbPins drain_apb_pins_{};
+  bool drain_apb_pready_ = false;
+  uint32_t drain_apb_prdata_ = 0;
+  bool drain_apb_pslverr_ = false;
+  MemRequestPins log_request_{};
+  MemResponsePins log_response_{};
+  bool power_level_ = true;
+  bool drain_request_ = false;
+  bool drain_ack_ = false;
+  bool drain_done_ = false;
+  bool drain_ok_ = false;
+  bool drain_irq_ = false;
+  std::array<ChannelRule, 2> log_rules_{};
+  std::array<uint64_t, 3> log_serial_{};
+  std::array<bool, 5> drain_levels_seen_{};
+  bool power_reported_low_ = false;
+  bool log_offer_waiting_ = false;
+  // quiesce pair of the two cycles before, for the handshake rules
+  bool request_before_ = false;
+  bool request_two_before_ = false;
+  bool ack_before_ = false;
+  uint64_t cycles_since_reset_ = 0;
 
   std::array<std::array<ChannelRule, 5>, kHosts> host_in_rules_{};
   std::array<std::array<ChannelRule, 5>, kHosts> host_out_rules_{};

@@ -115,7 +115,10 @@ struct PowerEvent {
 };
 
 // protected image of the fabric, holding only bytes of persistent writes whose B has been sent. Each byte
-// keeps the serial of the memory AW that last wrote it.
+// keeps the serial of the memory AW that last wrote it, or for the drain log port the serial of its log AW with
+// kLogWriter set.
+constexpr uint64_t kLogWriter = uint64_t{1} << 63;
+
 class PersistImage {
  public:
   struct Line {

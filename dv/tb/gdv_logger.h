@@ -48,6 +48,26 @@ class Logger : public Observer {
   void on_fw_aw(const AddrEvent& event) override { address("fw", "aw", event); }
   void on_fw_ar(const AddrEvent& event) override { address("fw", "ar", event); }
   void on_fw_b(const BEvent& event) override { response("fw", event); }
+  void on_drain_apb(const ApbEvent& event) override {
+    std::printf("%8llu drain apb %s %02x data %08x%s\n", cycle(event.cycle), event.write ? "write" : "read", event.addr,
+                event.write ? event.wdata : event.rdata, event.slverr ? " PSLVERR" : "");
+  }
+  void on_power(const PowerEvent& event) override {
+    std::printf("%8llu power %s\n", cycle(event.cycle), event.failing ? "failing" : "good");
+  }
+  void on_quiesce_req(const LevelEvent& event) override { level(event, "quiesce request"); }
+  void on_quiesce_ack(const LevelEvent& event) override { level(event, "quiesce acknowledge"); }
+  void on_log_aw(const AddrEvent& event) override { address("log", "aw", event); }
+  void on_log_w(const MemWEvent& event) override {
+    std::printf("%8llu log w strb %016llx last %d data %02x%02x%02x%02x..\n", cycle(event.cycle),
+                static_cast<unsigned long long>(event.strb), event.last, event.data[3], event.data[2], event.data[1],
+                event.data[0]);
+  }
+  void on_log_b(const BEvent& event) override { response("log", event); }
+  void on_drain_done(const LevelEvent& event) override { level(event, "drain_done"); }
+  void on_drain_ok(const LevelEvent& event) override { level(event, "drain_ok"); }
+  void on_drain_irq(const LevelEvent& event) override { level(event, "drain_irq"); }
+  void on_snapshot(const SnapshotEvent& event) override { std::printf("%8llu snapshot\n", cycle(event.cycle)); }
 
  private:
   static unsigned long long cycle(uint64_t value) { return static_cast<unsigned long long>(value); }
@@ -56,6 +76,9 @@ class Logger : public Observer {
     std::printf("%8llu %s%d %s id %x addr %llx len %d size %d burst %d user %d\n", cycle(event.cycle), port,
                 event.host < 0 ? 0 : event.host, channel, event.id, static_cast<unsigned long long>(event.addr),
                 event.len, event.size, event.burst, event.user);
+  }
+  void level(const LevelEvent& event, const char* name) {
+    std::printf("%8llu %s %s\n", cycle(event.cycle), name, event.level ? "high" : "low");
   }
   void response(const char* port, const BEvent& event) {
     std::printf("%8llu %s%d b id %x resp %d\n", cycle(event.cycle), port, event.host < 0 ? 0 : event.host, event.id,
