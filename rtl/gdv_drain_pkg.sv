@@ -1,5 +1,8 @@
 package gdv_drain_pkg;
 
+  // a build of the bridge alone reads the package and uses none of it
+  /* verilator lint_off UNUSEDPARAM */
+
   import gdv_pkg::*;
 
   // widths
@@ -16,6 +19,14 @@ package gdv_drain_pkg;
   localparam int unsigned DRAIN_ENTRY_W = $clog2(DRAIN_ENTRIES);
   localparam int unsigned DRAIN_LOG_ALIGN_LSB = 7;
   localparam int unsigned DRAIN_LOG_WORDS = MEM_DATA_W / APB_DATA_W;
+  localparam int unsigned DRAIN_LOG_BEATS = 2;
+  localparam int unsigned DRAIN_GATHER_CYCLES = DRAIN_ENTRIES + DRAIN_STATUS_LATENCY;
+
+  // the log keeps four hosts of four groups whatever the build size
+  localparam int unsigned DRAIN_LOG_HOSTS = 4;
+  localparam int unsigned DRAIN_LOG_GROUPS = 4;
+  localparam int unsigned DRAIN_LOG_PENDING_LSB = 16;
+  localparam int unsigned DRAIN_LOG_TRACKERS_W = 8;
 
   // reset values
   localparam logic [DRAIN_FILTER_W-1:0] DRAIN_FILTER_RESET = 16'd16;
@@ -75,12 +86,40 @@ package gdv_drain_pkg;
 
   // configuration taken at the trigger
   typedef struct packed {
-    logic                             log_enable;
-    logic [DRAIN_LIMIT_W-1:0]         drain_limit;
-    logic [DRAIN_LIMIT_W-1:0]         log_limit;
+    logic                                    log_enable;
+    logic [DRAIN_LIMIT_W-1:0]                drain_limit;
+    logic [DRAIN_LIMIT_W-1:0]                log_limit;
     logic [MEM_ADDR_W-1:DRAIN_LOG_ALIGN_LSB] log_addr;
-    logic [DRAIN_LOG_ID_W-1:0]        log_id;
+    logic [DRAIN_LOG_ID_W-1:0]               log_id;
   } drain_cfg_t;
+
+  // what the log takes from the sequence, stable from the end of gather to the next trigger
+  typedef struct packed {
+    logic [DRAIN_LOG_ID_W-1:0] log_id;
+    logic [DRAIN_COUNT_W-1:0]  count;
+    drain_cause_t              cause;
+    logic                      clean;
+    logic                      timeout;
+    logic [DRAIN_TIME_W-1:0]   ack_time;
+    logic [DRAIN_TIME_W-1:0]   quiesce_time;
+  } drain_header_t;
+
+  // DRAIN_STATE register
+  typedef struct packed {
+    logic [16:0]  reserved_31_15;
+    logic         clean;
+    logic         cause_start;
+    logic         cause_power_fail;
+    logic [1:0]   reserved_11_10;
+    logic         warn_sync;
+    logic         warn_filtered;
+    logic         done_ok;
+    logic         done;
+    logic         ack;
+    logic         request;
+    logic         reserved_3;
+    drain_state_e state;
+  } drain_state_reg_t;
 
   // words of log beat 0
   localparam int unsigned LOG_WORD_SIGNATURE = 0;
@@ -99,5 +138,7 @@ package gdv_drain_pkg;
   localparam int unsigned LOG_FLAG_CLEAN = 4;
   localparam int unsigned LOG_FLAG_TIMEOUT = 5;
   localparam int unsigned LOG_FLAG_PROTECTED = 6;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -1,5 +1,8 @@
 package gdv_pkg;
 
+  // the bridge and its companion blocks each use only part of the package
+  /* verilator lint_off UNUSEDPARAM */
+
   // sizes
 `ifdef GDV_SMALL
   localparam int unsigned NUM_HOSTS = 2;
@@ -470,5 +473,7 @@ package gdv_pkg;
     end
     return index[0];
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
