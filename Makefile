@@ -23,12 +23,17 @@ MUTANT_UNITS ?= ingress tracker flush sched route regs outbound
 
 all: lint elab test
 
-# lint: both shipped builds, full size and the small size used by the proofs, and the rtl formatting
+# lint: the bridge and the drain sequencer, each at full size and at the small size used by the proofs, and the
+# rtl formatting
 lint:
 	$(VERILATOR) --lint-only -Wall -F $(RTL_LIST) --top-module gdv_top
 	$(VERILATOR) --lint-only -Wall -DGDV_SMALL -F $(RTL_LIST) --top-module gdv_top
 	$(SLANG) -q -F $(RTL_LIST) --top gdv_top
 	$(SLANG) -q -DGDV_SMALL -F $(RTL_LIST) --top gdv_top
+	$(VERILATOR) --lint-only -Wall -F rtl/common.f -F rtl/drain.f --top-module gdv_drain
+	$(VERILATOR) --lint-only -Wall -DGDV_SMALL -F rtl/common.f -F rtl/drain.f --top-module gdv_drain
+	$(SLANG) -q -F rtl/common.f -F rtl/drain.f --top gdv_drain
+	$(SLANG) -q -DGDV_SMALL -F rtl/common.f -F rtl/drain.f --top gdv_drain
 	@command -v $(VERIBLE_FORMAT) >/dev/null || { echo "lint: $(VERIBLE_FORMAT) not found"; exit 1; }
 	@status=0; for file in rtl/*.sv rtl/asap7/*.sv; do \
 	  $(VERIBLE_FORMAT) --flagfile=.verible-format.flags --verify $$file > /dev/null 2>&1 \

@@ -6,4 +6,5 @@
 -F route.f
 -F regs.f
 -F outbound.f
+-F drain.f
 gdv_top.sv

@@ -14,4 +14,5 @@
 -F ../rtl/route.f
 -F ../rtl/regs.f
 -F ../rtl/outbound.f
+-F ../rtl/drain.f
 ../rtl/gdv_top.sv

@@ -1,0 +1,1 @@
+gdv_drain_chk.sv

@@ -1,0 +1,180 @@
+module gdv_drain_chk
+  import gdv_pkg::*;
+  import gdv_drain_pkg::*;
+(
+    input logic                              clk,
+    input logic                              rst_sync_n,
+    input logic                              apb_pready,
+    input logic                              drain_bridge_quiesce_req,
+    input logic                              bridge_drain_quiesce_ack,
+    input logic                              log_awvalid,
+    input logic                              log_awready,
+    input logic         [DRAIN_AXI_ID_W-1:0] log_awid,
+    input logic         [    MEM_ADDR_W-1:0] log_awaddr,
+    input logic                              log_wvalid,
+    input logic                              log_wready,
+    input logic         [    MEM_DATA_W-1:0] log_wdata,
+    input logic                              log_wlast,
+    input logic                              log_bvalid,
+    input logic                              log_bready,
+    input logic         [DRAIN_AXI_ID_W-1:0] log_bid,
+    input logic                              drain_done,
+    input logic                              drain_ok,
+    input logic                              drain_irq,
+    input logic                              trigger_pf_request,
+    input logic                              trigger_regs_glitch,
+    input logic                              trigger_regs_pf_ignored,
+    input logic         [DRAIN_GLITCH_W-1:0] trigger_regs_glitch_count,
+    input logic                              regs_seq_start,
+    input logic                              regs_seq_release,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the limits and the log enable are followed here
+    input drain_cfg_t                        regs_seq_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input drain_state_e                      seq_regs_state,
+    input logic         [  DRAIN_EVENTS-1:0] seq_regs_event
+);
+
+  logic idle;
+  logic trigger;
+
+  assign idle    = (seq_regs_state == DRAIN_IDLE);
+  assign trigger = idle && (trigger_pf_request || regs_seq_start);
+
+  // what each drain has seen so far, followed from the ports
+  logic [DRAIN_COUNT_W-1:0] drains_q;
+  logic [DRAIN_LIMIT_W-1:0] drain_limit_q;
+  logic [DRAIN_LIMIT_W-1:0] log_limit_q;
+  logic                     log_enable_q;
+  logic [ DRAIN_TIME_W-1:0] quiesce_cycles_q;
+  logic [ DRAIN_TIME_W-1:0] log_cycles_q;
+  logic                     acked_q;
+  logic                     b_seen_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      drains_q         <= '0;
+      drain_limit_q    <= '0;
+      log_limit_q      <= '0;
+      log_enable_q     <= 1'b0;
+      quiesce_cycles_q <= '0;
+      log_cycles_q     <= '0;
+      acked_q          <= 1'b0;
+      b_seen_q         <= 1'b0;
+    end else if (trigger) begin
+      drains_q         <= drains_q + 1'b1;
+      drain_limit_q    <= regs_seq_cfg.drain_limit;
+      log_limit_q      <= regs_seq_cfg.log_limit;
+      log_enable_q     <= regs_seq_cfg.log_enable;
+      quiesce_cycles_q <= '0;
+      log_cycles_q     <= '0;
+      acked_q          <= 1'b0;
+      b_seen_q         <= 1'b0;
+    end else begin
+      if (seq_regs_state == DRAIN_QUIESCE) begin
+        quiesce_cycles_q <= quiesce_cycles_q + 1'b1;
+        acked_q          <= acked_q || bridge_drain_quiesce_ack;
+      end
+      if (seq_regs_state == DRAIN_LOG) begin
+        log_cycles_q <= log_cycles_q + 1'b1;
+        b_seen_q     <= b_seen_q || (log_bvalid && (log_bid == drains_q[DRAIN_AXI_ID_W-1:0]));
+      end
+    end
+  end
+
+  // outputs in reset
+  assert property (@(posedge clk)
+      !rst_sync_n |-> !drain_bridge_quiesce_req && !log_awvalid && !log_wvalid && !log_bready
+                      && !apb_pready && !drain_done && !drain_ok && !drain_irq);
+  assert property (@(posedge clk) rst_sync_n |-> log_bready);
+
+  // log address and data held until taken
+  assert property (@(posedge clk) disable iff (!rst_sync_n) log_awvalid && !log_awready |=> log_awvalid && $stable(
+      log_awid
+  ) && $stable(
+      log_awaddr
+  ));
+  assert property (@(posedge clk) disable iff (!rst_sync_n) log_wvalid && !log_wready |=> log_wvalid && $stable(
+      log_wdata
+  ) && $stable(
+      log_wlast
+  ));
+
+  // a burst is offered in log, address and first beat together
+  assert property (@(posedge clk) disable iff (!rst_sync_n) $rose(
+      log_awvalid
+  ) |-> (seq_regs_state == DRAIN_LOG) && log_wvalid && !log_wlast);
+
+  // request from the trigger to an accepted release
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      seq_regs_state inside {DRAIN_QUIESCE, DRAIN_GATHER, DRAIN_LOG, DRAIN_DONE} |-> drain_bridge_quiesce_req);
+  assert property (@(posedge clk) disable iff (!rst_sync_n) idle |-> !drain_bridge_quiesce_req);
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      drain_bridge_quiesce_req && !regs_seq_release |=> drain_bridge_quiesce_req);
+  assert property (@(posedge clk) disable iff (!rst_sync_n) regs_seq_release |=> !drain_bridge_quiesce_req);
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      regs_seq_release |-> (seq_regs_state == DRAIN_DONE) && !trigger_pf_request);
+
+  // a passed warning with the enable set starts a drain at once
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      idle && trigger_pf_request |=> (seq_regs_state == DRAIN_QUIESCE) && drain_bridge_quiesce_req);
+  assert property (@(posedge clk) disable iff (!rst_sync_n) regs_seq_start |-> idle);
+
+  // gather has a fixed length
+  assert property (@(posedge clk) disable iff (!rst_sync_n) $rose(
+      seq_regs_state == DRAIN_GATHER
+  ) |-> (seq_regs_state == DRAIN_GATHER) [* DRAIN_GATHER_CYCLES] ##1 (seq_regs_state != DRAIN_GATHER));
+
+  // done only once the quiesce and the log have ended
+  assert property (@(posedge clk) disable iff (!rst_sync_n) $rose(
+      drain_done
+  ) |-> (acked_q || (quiesce_cycles_q > DRAIN_TIME_W'(drain_limit_q))) &&
+      (!log_enable_q || b_seen_q || (log_cycles_q > DRAIN_TIME_W'(log_limit_q))));
+  assert property (@(posedge clk) disable iff (!rst_sync_n) drain_done == (seq_regs_state == DRAIN_DONE));
+  assert property (@(posedge clk) disable iff (!rst_sync_n) drain_ok |-> drain_done);
+
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      seq_regs_state inside {DRAIN_IDLE, DRAIN_QUIESCE, DRAIN_GATHER, DRAIN_LOG, DRAIN_DONE, DRAIN_RELEASE});
+  assert property (@(posedge clk) disable iff (!rst_sync_n) trigger_regs_glitch_count >= $past(
+      trigger_regs_glitch_count
+  ));
+
+  // states, causes and results
+  drain_idle :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) seq_regs_state == DRAIN_IDLE);
+  drain_quiesce :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) seq_regs_state == DRAIN_QUIESCE);
+  drain_gather :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) seq_regs_state == DRAIN_GATHER);
+  drain_log :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) seq_regs_state == DRAIN_LOG);
+  drain_done_state :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) seq_regs_state == DRAIN_DONE);
+  drain_release :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) seq_regs_state == DRAIN_RELEASE);
+  cause_power_fail :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) trigger && trigger_pf_request && !regs_seq_start);
+  cause_start :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) trigger && !trigger_pf_request && regs_seq_start);
+  cause_both :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) trigger && trigger_pf_request && regs_seq_start);
+  quiesce_timeout :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) seq_regs_event[EVENT_TIMEOUT]);
+  log_error :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) seq_regs_event[EVENT_LOG_ERR]);
+  log_timeout :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) seq_regs_event[EVENT_LOG_TIMEOUT]);
+  drain_ok_high :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) $rose(drain_ok));
+  warning_glitch :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) trigger_regs_glitch);
+  warning_ignored :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) trigger_regs_pf_ignored);
+  log_behind_earlier_burst :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) (seq_regs_state == DRAIN_LOG) && $past(
+      seq_regs_state == DRAIN_GATHER
+  ) && !log_awvalid);
+
+endmodule
+
+bind gdv_drain gdv_drain_chk u_chk (.*);
