@@ -111,17 +111,20 @@ module gdv_drain_regs
 
   // write strobes
   logic write_config;
-  logic write_cmd;
   logic write_status;
   logic write_irq_enable;
 
   assign write_config     = write_ok && config_addr;
-  assign write_cmd        = write_ok && (addr_q == DREG_CMD);
   assign write_status     = write_ok && (addr_q == DREG_STATUS);
   assign write_irq_enable = write_ok && (addr_q == DREG_IRQ_EN);
 
-  assign regs_seq_start   = write_cmd && cmd_start;
-  assign regs_seq_release = write_cmd && cmd_release;
+  // the commands are decoded beside the error to keep them short, because the trigger loads most of the sequence
+  logic cmd_write;
+
+  assign cmd_write = apb_write && (addr_q == DREG_CMD) && (apb_pstrb == '1);
+  assign regs_seq_start = cmd_write && cmd_start && !cmd_release && (seq_regs_state == DRAIN_IDLE);
+  assign regs_seq_release = cmd_write && cmd_release && !cmd_start && (seq_regs_state == DRAIN_DONE)
+                         && !trigger_pf_request;
 
   // configuration
   always_ff @(posedge clk or negedge rst_n) begin

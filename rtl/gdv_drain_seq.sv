@@ -35,6 +35,7 @@ module gdv_drain_seq
   logic                             request_q;
   drain_cfg_t                       cfg_q;
   logic         [DRAIN_LIMIT_W-1:0] remaining_q;
+  logic                             expired_q;
   logic         [ DRAIN_TIME_W-1:0] elapsed_q;
   logic         [DRAIN_COUNT_W-1:0] count_q;
   drain_cause_t                     cause_q;
@@ -54,7 +55,6 @@ module gdv_drain_seq
   logic                             logging;
   logic                             done_wait;
   logic                             running;
-  logic                             expired;
 
   assign idle      = (state_q == DRAIN_IDLE);
   assign quiescing = (state_q == DRAIN_QUIESCE);
@@ -62,7 +62,6 @@ module gdv_drain_seq
   assign logging   = (state_q == DRAIN_LOG);
   assign done_wait = (state_q == DRAIN_DONE);
   assign running   = quiescing || gathering || logging;
-  assign expired   = (remaining_q == '0);
 
   // steps
   logic trigger;
@@ -75,11 +74,11 @@ module gdv_drain_seq
   logic release_start;
 
   assign trigger       = idle && (trigger_pf_request || regs_seq_start);
-  assign quiesce_clean = quiescing && !expired && bridge_drain_quiesce_ack;
-  assign quiesce_end   = quiescing && (expired || bridge_drain_quiesce_ack);
+  assign quiesce_clean = quiescing && !expired_q && bridge_drain_quiesce_ack;
+  assign quiesce_end   = quiescing && (expired_q || bridge_drain_quiesce_ack);
   assign log_start     = gathering && log_seq_gather_last && cfg_q.log_enable;
-  assign log_end       = logging && (expired || log_seq_b_valid);
-  assign log_ok        = logging && !expired && log_seq_b_valid && !log_seq_b_error;
+  assign log_end       = logging && (expired_q || log_seq_b_valid);
+  assign log_ok        = logging && !expired_q && log_seq_b_valid && !log_seq_b_error;
   assign done_start    = (gathering && log_seq_gather_last && !cfg_q.log_enable) || log_end;
   assign release_start = done_wait && regs_seq_release;
 
@@ -140,13 +139,25 @@ module gdv_drain_seq
   end
 
   // configuration and count of this drain
+  // The next count is formed a cycle ahead, so that the trigger only selects it. No trigger can follow the one
+  // before within a cycle.
+  logic [DRAIN_COUNT_W-1:0] count_next_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_q   <= '0;
       count_q <= '0;
     end else if (trigger) begin
       cfg_q   <= regs_seq_cfg;
-      count_q <= count_q + 1'b1;
+      count_q <= count_next_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_next_q <= DRAIN_COUNT_W'(1);
+    end else begin
+      count_next_q <= count_q + 1'b1;
     end
   end
 
@@ -169,16 +180,26 @@ module gdv_drain_seq
     end
   end
 
-  // one down-counter serves the quiesce limit and then the log limit
+  // one down-counter serves the quiesce limit and then the log limit. It runs in every cycle without a load, and
+  // its end is registered beside it, to keep the state decode and the zero detect out of the borrow chain. Only
+  // quiesce and log read it.
+  logic [DRAIN_LIMIT_W-1:0] remaining_next;
+
+  assign remaining_next = remaining_q - 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       remaining_q <= '0;
+      expired_q   <= 1'b0;
     end else if (trigger) begin
       remaining_q <= regs_seq_cfg.drain_limit;
+      expired_q   <= (regs_seq_cfg.drain_limit == '0);
     end else if (log_start) begin
       remaining_q <= cfg_q.log_limit;
-    end else if ((quiescing || logging) && !expired) begin
-      remaining_q <= remaining_q - 1'b1;
+      expired_q   <= (cfg_q.log_limit == '0);
+    end else begin
+      remaining_q <= remaining_next;
+      expired_q   <= (remaining_q == DRAIN_LIMIT_W'(1));
     end
   end
 
@@ -248,19 +269,19 @@ module gdv_drain_seq
     seq_regs_event                    = '0;
     seq_regs_event[EVENT_DONE]        = done_event_q;
     seq_regs_event[EVENT_TIMEOUT]     = quiesce_end && !quiesce_clean;
-    seq_regs_event[EVENT_LOG_ERR]     = logging && !expired && log_seq_b_valid && log_seq_b_error;
-    seq_regs_event[EVENT_LOG_TIMEOUT] = logging && expired;
+    seq_regs_event[EVENT_LOG_ERR]     = logging && !expired_q && log_seq_b_valid && log_seq_b_error;
+    seq_regs_event[EVENT_LOG_TIMEOUT] = logging && expired_q;
   end
 
-  // to the log, with any cause added in this cycle
+  // to the log, which takes the causes in the last gather cycle, with a cause added in that cycle
   assign seq_log_gather = gathering;
-  assign seq_log_open = logging && !expired;
+  assign seq_log_open = logging && !expired_q;
   assign seq_log_enable = cfg_q.log_enable;
   assign seq_log_addr = cfg_q.log_addr;
   assign seq_log_header = '{
           log_id: cfg_q.log_id,
           count: count_q,
-          cause: cause_d,
+          cause: '{start: cause_q.start, power_fail: cause_q.power_fail || trigger_pf_request},
           clean: clean_q,
           timeout: timeout_q,
           ack_time: ack_time_q,
