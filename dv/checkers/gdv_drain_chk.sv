@@ -3,6 +3,7 @@ module gdv_drain_chk
   import gdv_drain_pkg::*;
 (
     input logic                              clk,
+    input logic                              rst_n,
     input logic                              rst_sync_n,
     input logic                              apb_pready,
     input logic                              drain_bridge_quiesce_req,
@@ -35,8 +36,12 @@ module gdv_drain_chk
     input logic         [  DRAIN_EVENTS-1:0] seq_regs_event
 );
 
+  // the raw reset also covers the first cycles of a simulation that starts in reset without an edge on it
+  logic reset;
   logic idle;
   logic trigger;
+
+  assign reset   = !rst_n || !rst_sync_n;
 
   assign idle    = (seq_regs_state == DRAIN_IDLE);
   assign trigger = idle && (trigger_pf_request || regs_seq_start);
@@ -84,94 +89,92 @@ module gdv_drain_chk
 
   // outputs in reset
   assert property (@(posedge clk)
-      !rst_sync_n |-> !drain_bridge_quiesce_req && !log_awvalid && !log_wvalid && !log_bready
+      reset [* 2] |-> !drain_bridge_quiesce_req && !log_awvalid && !log_wvalid && !log_bready
                       && !apb_pready && !drain_done && !drain_ok && !drain_irq);
   assert property (@(posedge clk) rst_sync_n |-> log_bready);
 
   // log address and data held until taken
-  assert property (@(posedge clk) disable iff (!rst_sync_n) log_awvalid && !log_awready |=> log_awvalid && $stable(
+  assert property (@(posedge clk) disable iff (reset) log_awvalid && !log_awready |=> log_awvalid && $stable(
       log_awid
   ) && $stable(
       log_awaddr
   ));
-  assert property (@(posedge clk) disable iff (!rst_sync_n) log_wvalid && !log_wready |=> log_wvalid && $stable(
+  assert property (@(posedge clk) disable iff (reset) log_wvalid && !log_wready |=> log_wvalid && $stable(
       log_wdata
   ) && $stable(
       log_wlast
   ));
 
   // a burst is offered in log, address and first beat together
-  assert property (@(posedge clk) disable iff (!rst_sync_n) $rose(
+  assert property (@(posedge clk) disable iff (reset) $rose(
       log_awvalid
   ) |-> (seq_regs_state == DRAIN_LOG) && log_wvalid && !log_wlast);
 
   // request from the trigger to an accepted release
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
+  assert property (@(posedge clk) disable iff (reset)
       seq_regs_state inside {DRAIN_QUIESCE, DRAIN_GATHER, DRAIN_LOG, DRAIN_DONE} |-> drain_bridge_quiesce_req);
-  assert property (@(posedge clk) disable iff (!rst_sync_n) idle |-> !drain_bridge_quiesce_req);
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
+  assert property (@(posedge clk) disable iff (reset) idle |-> !drain_bridge_quiesce_req);
+  assert property (@(posedge clk) disable iff (reset)
       drain_bridge_quiesce_req && !regs_seq_release |=> drain_bridge_quiesce_req);
-  assert property (@(posedge clk) disable iff (!rst_sync_n) regs_seq_release |=> !drain_bridge_quiesce_req);
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
+  assert property (@(posedge clk) disable iff (reset) regs_seq_release |=> !drain_bridge_quiesce_req);
+  assert property (@(posedge clk) disable iff (reset)
       regs_seq_release |-> (seq_regs_state == DRAIN_DONE) && !trigger_pf_request);
 
   // a passed warning with the enable set starts a drain at once
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
+  assert property (@(posedge clk) disable iff (reset)
       idle && trigger_pf_request |=> (seq_regs_state == DRAIN_QUIESCE) && drain_bridge_quiesce_req);
-  assert property (@(posedge clk) disable iff (!rst_sync_n) regs_seq_start |-> idle);
+  assert property (@(posedge clk) disable iff (reset) regs_seq_start |-> idle);
 
   // gather has a fixed length
-  assert property (@(posedge clk) disable iff (!rst_sync_n) $rose(
+  assert property (@(posedge clk) disable iff (reset) $rose(
       seq_regs_state == DRAIN_GATHER
   ) |-> (seq_regs_state == DRAIN_GATHER) [* DRAIN_GATHER_CYCLES] ##1 (seq_regs_state != DRAIN_GATHER));
 
   // done only once the quiesce and the log have ended
-  assert property (@(posedge clk) disable iff (!rst_sync_n) $rose(
+  assert property (@(posedge clk) disable iff (reset) $rose(
       drain_done
   ) |-> (acked_q || (quiesce_cycles_q > DRAIN_TIME_W'(drain_limit_q))) &&
       (!log_enable_q || b_seen_q || (log_cycles_q > DRAIN_TIME_W'(log_limit_q))));
-  assert property (@(posedge clk) disable iff (!rst_sync_n) drain_done == (seq_regs_state == DRAIN_DONE));
-  assert property (@(posedge clk) disable iff (!rst_sync_n) drain_ok |-> drain_done);
+  assert property (@(posedge clk) disable iff (reset) drain_done == (seq_regs_state == DRAIN_DONE));
+  assert property (@(posedge clk) disable iff (reset) drain_ok |-> drain_done);
 
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
+  assert property (@(posedge clk) disable iff (reset)
       seq_regs_state inside {DRAIN_IDLE, DRAIN_QUIESCE, DRAIN_GATHER, DRAIN_LOG, DRAIN_DONE, DRAIN_RELEASE});
-  assert property (@(posedge clk) disable iff (!rst_sync_n) trigger_regs_glitch_count >= $past(
-      trigger_regs_glitch_count
-  ));
+  assert property (@(posedge clk) disable iff (reset) trigger_regs_glitch_count >= $past(trigger_regs_glitch_count));
 
   // states, causes and results
   drain_idle :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) seq_regs_state == DRAIN_IDLE);
+  cover property (@(posedge clk) disable iff (reset) seq_regs_state == DRAIN_IDLE);
   drain_quiesce :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) seq_regs_state == DRAIN_QUIESCE);
+  cover property (@(posedge clk) disable iff (reset) seq_regs_state == DRAIN_QUIESCE);
   drain_gather :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) seq_regs_state == DRAIN_GATHER);
+  cover property (@(posedge clk) disable iff (reset) seq_regs_state == DRAIN_GATHER);
   drain_log :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) seq_regs_state == DRAIN_LOG);
+  cover property (@(posedge clk) disable iff (reset) seq_regs_state == DRAIN_LOG);
   drain_done_state :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) seq_regs_state == DRAIN_DONE);
+  cover property (@(posedge clk) disable iff (reset) seq_regs_state == DRAIN_DONE);
   drain_release :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) seq_regs_state == DRAIN_RELEASE);
+  cover property (@(posedge clk) disable iff (reset) seq_regs_state == DRAIN_RELEASE);
   cause_power_fail :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) trigger && trigger_pf_request && !regs_seq_start);
+  cover property (@(posedge clk) disable iff (reset) trigger && trigger_pf_request && !regs_seq_start);
   cause_start :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) trigger && !trigger_pf_request && regs_seq_start);
+  cover property (@(posedge clk) disable iff (reset) trigger && !trigger_pf_request && regs_seq_start);
   cause_both :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) trigger && trigger_pf_request && regs_seq_start);
+  cover property (@(posedge clk) disable iff (reset) trigger && trigger_pf_request && regs_seq_start);
   quiesce_timeout :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) seq_regs_event[EVENT_TIMEOUT]);
+  cover property (@(posedge clk) disable iff (reset) seq_regs_event[EVENT_TIMEOUT]);
   log_error :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) seq_regs_event[EVENT_LOG_ERR]);
+  cover property (@(posedge clk) disable iff (reset) seq_regs_event[EVENT_LOG_ERR]);
   log_timeout :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) seq_regs_event[EVENT_LOG_TIMEOUT]);
+  cover property (@(posedge clk) disable iff (reset) seq_regs_event[EVENT_LOG_TIMEOUT]);
   drain_ok_high :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) $rose(drain_ok));
+  cover property (@(posedge clk) disable iff (reset) $rose(drain_ok));
   warning_glitch :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) trigger_regs_glitch);
+  cover property (@(posedge clk) disable iff (reset) trigger_regs_glitch);
   warning_ignored :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) trigger_regs_pf_ignored);
+  cover property (@(posedge clk) disable iff (reset) trigger_regs_pf_ignored);
   log_behind_earlier_burst :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) (seq_regs_state == DRAIN_LOG) && $past(
+  cover property (@(posedge clk) disable iff (reset) (seq_regs_state == DRAIN_LOG) && $past(
       seq_regs_state == DRAIN_GATHER
   ) && !log_awvalid);
 
