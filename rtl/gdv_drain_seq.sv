@@ -138,9 +138,8 @@ module gdv_drain_seq
     end
   end
 
-  // configuration and count of this drain
-  // The next count is formed a cycle ahead, so that the trigger only selects it. No trigger can follow the one
-  // before within a cycle.
+  // configuration and count of this drain. The next count is formed a cycle ahead so that the trigger only
+  // selects it, which holds because two triggers are never in consecutive cycles.
   logic [DRAIN_COUNT_W-1:0] count_next_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
