@@ -19,6 +19,9 @@ UNIT_SEEDS := 1 2 3
 # units whose mutant rows run in make mutants
 MUTANT_UNITS ?= ingress tracker flush sched route regs outbound
 
+# the sequencer alone leaves most parameters of the bridge package unused
+DRAIN_LINT_WAIVERS := -Wno-UNUSEDPARAM
+
 .PHONY: all lint elab test unit-test model-test top-test model synth coverage clean
 
 all: lint elab test
@@ -30,8 +33,8 @@ lint:
 	$(VERILATOR) --lint-only -Wall -DGDV_SMALL -F $(RTL_LIST) --top-module gdv_top
 	$(SLANG) -q -F $(RTL_LIST) --top gdv_top
 	$(SLANG) -q -DGDV_SMALL -F $(RTL_LIST) --top gdv_top
-	$(VERILATOR) --lint-only -Wall -F rtl/common.f -F rtl/drain.f --top-module gdv_drain
-	$(VERILATOR) --lint-only -Wall -DGDV_SMALL -F rtl/common.f -F rtl/drain.f --top-module gdv_drain
+	$(VERILATOR) --lint-only -Wall $(DRAIN_LINT_WAIVERS) -F rtl/common.f -F rtl/drain.f --top-module gdv_drain
+	$(VERILATOR) --lint-only -Wall $(DRAIN_LINT_WAIVERS) -DGDV_SMALL -F rtl/common.f -F rtl/drain.f --top-module gdv_drain
 	$(SLANG) -q -F rtl/common.f -F rtl/drain.f --top gdv_drain
 	$(SLANG) -q -DGDV_SMALL -F rtl/common.f -F rtl/drain.f --top gdv_drain
 	@command -v $(VERIBLE_FORMAT) >/dev/null || { echo "lint: $(VERIBLE_FORMAT) not found"; exit 1; }

@@ -1,8 +1,5 @@
 package gdv_pkg;
 
-  // the bridge and its companion blocks each use only part of the package
-  /* verilator lint_off UNUSEDPARAM */
-
   // sizes
 `ifdef GDV_SMALL
   localparam int unsigned NUM_HOSTS = 2;
@@ -473,7 +470,5 @@ package gdv_pkg;
     end
     return index[0];
   endfunction
-
-  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
