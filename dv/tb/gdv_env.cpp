@@ -53,8 +53,9 @@ void PowerSupply::restore(uint64_t first) {
     kept.emplace_back(span.first, std::min(span.second, first));
   }
   spans_ = kept;
-  glitches_.erase(std::remove_if(glitches_.begin(), glitches_.end(), [first](uint64_t cycle) { return cycle >= first; }),
-                  glitches_.end());
+  glitches_.erase(
+      std::remove_if(glitches_.begin(), glitches_.end(), [first](uint64_t cycle) { return cycle >= first; }),
+      glitches_.end());
 }
 
 bool PowerSupply::failing(uint64_t cycle) const {
@@ -226,8 +227,6 @@ void Env::assert_reset() {
   for (ChannelRule& rule : log_rules_) rule.reset();
   power_controller.reset();
   drain.clear();
-  drain_levels_seen_.fill(false);
-  power_reported_low_ = false;
   log_offer_waiting_ = false;
   request_before_ = request_two_before_ = ack_before_ = false;
   scoreboard.reset();
@@ -1057,7 +1056,8 @@ void Env::drain_configure(const DrainSetup& setup) {
   drain_write(GDV_DRAIN_REG_LIMIT, setup.drain_limit);
   drain_write(GDV_DRAIN_REG_LOG_LIMIT, setup.log_limit);
   drain_write(GDV_DRAIN_REG_IRQ_EN, setup.irq_enable);
-  drain_write(GDV_DRAIN_REG_CTRL, (setup.power_fail ? GDV_DRAIN_CTRL_PF_EN : 0u) | (setup.log ? GDV_DRAIN_CTRL_LOG_EN : 0u));
+  drain_write(GDV_DRAIN_REG_CTRL,
+              (setup.power_fail ? GDV_DRAIN_CTRL_PF_EN : 0u) | (setup.log ? GDV_DRAIN_CTRL_LOG_EN : 0u));
 }
 
 ApbOpPtr Env::drain_command(uint32_t command) {
@@ -1074,9 +1074,7 @@ bool Env::wait_drain_done(uint64_t timeout) {
 }
 
 bool Env::wait_drain_idle(uint64_t timeout) {
-  const auto idle_state = [&] {
-    return !drain_request_ && !drain_ack_ && !power_controller.done && drain_apb->idle();
-  };
+  const auto idle_state = [&] { return !drain_request_ && !drain_ack_ && !power_controller.done && drain_apb->idle(); };
   if (!run_until(idle_state, timeout)) {
     if (error().empty()) fail("drain sequencer not back to idle within " + std::to_string(timeout) + " cycles");
     return false;

@@ -252,6 +252,7 @@ class Env {
   bool drain_irq_ = false;
   std::array<ChannelRule, 2> log_rules_{};
   std::array<uint64_t, 3> log_serial_{};
+  // last levels reported, kept through a reset so that a level that changed in it is reported at the release
   std::array<bool, 5> drain_levels_seen_{};
   bool power_reported_low_ = false;
   bool log_offer_waiting_ = false;
