@@ -28,5 +28,6 @@ const std::vector<TestEntry>& all_tests();
 const std::vector<TestEntry>& register_tests();
 const std::vector<TestEntry>& limit_tests();
 const std::vector<TestEntry>& directed_tests();
+const std::vector<TestEntry>& drain_tests();
 
 }  // namespace gdv

@@ -1,0 +1,683 @@
+#include <algorithm>
+#include <cstdio>
+
+#include "../../include/gdv_drain_regs.h"
+#include "gdv_env.h"
+#include "gdv_test_util.h"
+#include "gdv_tests.h"
+
+namespace gdv {
+
+namespace {
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+std::string at(uint64_t cycle) { return " at cycle " + std::to_string(cycle); }
+
+constexpr uint32_t kStart = GDV_DRAIN_CMD_START;
+constexpr uint32_t kRelease = GDV_DRAIN_CMD_RELEASE;
+constexpr uint32_t kGatherCycles = 19;
+
+// a level held at the edge ending cycle first is synchronized two cycles later and passes the filter after it
+uint64_t filtered_rise(uint64_t first, uint32_t filter) { return first + 2 + std::max<uint32_t>(filter, 1); }
+
+// cycle in which an APB write submitted now completes, with no gap and PREADY in the first access cycle
+uint64_t apb_completion(const Env& env) { return env.cycle() + 1; }
+
+std::string state_name(uint32_t state) {
+  static const char* const names[] = {"IDLE", "QUIESCE", "GATHER", "LOG", "DONE", "RELEASE", "6", "7"};
+  return names[GDV_DRAIN_STATE_STATE(state)];
+}
+
+// every host with windows 0-3 persistent in groups 0-3 and 4-5 plain, groups set up, then the sequencer
+std::string bring_up(Env& env, const DrainSetup& setup, int windows = 6, uint16_t coalesce = 0) {
+  env.start();
+  for (int host = 0; host < kHosts; ++host) map_windows(env, host, windows);
+  if (windows > 0) {
+    for (int host = 0; host < kHosts; ++host) {
+      for (int group = 0; group < kGroups; ++group) env.setup_group(host, group, coalesce);
+    }
+  }
+  env.drain_configure(setup);
+  return env.error();
+}
+
+// one drain as the ports showed it
+struct Drain {
+  uint64_t t0 = 0;
+  bool acked = false;
+  uint64_t ack = 0;
+  uint64_t done = 0;
+  bool ok = false;
+  DrainLog log{};
+};
+
+Drain observed(Env& env, const DrainSetup& setup) {
+  Drain drain;
+  drain.t0 = env.drain.request_rise;
+  // an acknowledge counts only within DRAIN_LIMIT cycles of the request
+  drain.acked =
+      env.drain.ack_seen && env.drain.ack_rise >= drain.t0 && env.drain.ack_rise - drain.t0 < setup.drain_limit;
+  drain.ack = drain.acked ? env.drain.ack_rise : 0;
+  drain.done = env.power_controller.done_cycle;
+  drain.ok = env.power_controller.ok_at_done;
+  drain.log = env.read_drain_log(setup.log_addr);
+  return drain;
+}
+
+// fields of the log that a test knows; a negative value is not checked
+struct LogExpect {
+  uint32_t id = 0;
+  uint32_t count = 1;
+  uint32_t causes = GDV_DRAIN_LOG_FLAG_CAUSE_START;
+  bool clean = true;
+  int64_t ack_time = -1;
+  int64_t quiesce_time = -1;
+  int64_t errors = 0;
+  int64_t trackers = 0;
+  int64_t busy = 0;
+  std::array<int64_t, 16> seq{};
+};
+
+std::string check_log(const DrainLog& log, const LogExpect& expect) {
+  auto word = [&](unsigned index, uint64_t value, const char* name) -> std::string {
+    if (log[index] == value) return {};
+    return std::string("log ") + name + " (word " + std::to_string(index) + ") reads " + hex(log[index]) +
+           ", expected " + hex(value);
+  };
+  std::string error;
+  auto keep = [&](const std::string& text) {
+    if (error.empty()) error = text;
+  };
+  keep(word(GDV_DRAIN_LOG_WORD_SIGNATURE, GDV_DRAIN_LOG_SIGNATURE, "signature"));
+  keep(word(GDV_DRAIN_LOG_WORD_ID, expect.id, "DRAIN_LOG_ID"));
+  keep(word(GDV_DRAIN_LOG_WORD_COUNT, expect.count & 0xFFFF, "drain count"));
+
+  const uint32_t errors_word = log[GDV_DRAIN_LOG_WORD_ERRORS];
+  const bool protect = expect.clean && (expect.errors < 0 ? (errors_word >> 16) == 0 : (expect.errors >> 16) == 0);
+  const uint32_t flags = expect.causes | (expect.clean ? GDV_DRAIN_LOG_FLAG_CLEAN : GDV_DRAIN_LOG_FLAG_TIMEOUT) |
+                         (protect ? GDV_DRAIN_LOG_FLAG_PROTECTED : 0);
+  keep(word(GDV_DRAIN_LOG_WORD_FLAGS, flags, "causes and status"));
+  if (expect.clean && expect.ack_time >= 0)
+    keep(word(GDV_DRAIN_LOG_WORD_ACK_TIME, uint64_t(expect.ack_time), "acknowledge time"));
+  if (!expect.clean) keep(word(GDV_DRAIN_LOG_WORD_ACK_TIME, GDV_DRAIN_TIME_NONE, "acknowledge time"));
+  if (expect.quiesce_time >= 0)
+    keep(word(GDV_DRAIN_LOG_WORD_QUIESCE_TIME, uint64_t(expect.quiesce_time), "quiesce time"));
+  if (expect.clean && log[GDV_DRAIN_LOG_WORD_ACK_TIME] != log[GDV_DRAIN_LOG_WORD_QUIESCE_TIME])
+    keep("log of a clean drain has acknowledge time " + hex(log[GDV_DRAIN_LOG_WORD_ACK_TIME]) + " and quiesce time " +
+         hex(log[GDV_DRAIN_LOG_WORD_QUIESCE_TIME]));
+  if (expect.errors >= 0) keep(word(GDV_DRAIN_LOG_WORD_ERRORS, uint64_t(expect.errors), "error bits"));
+  if (expect.trackers >= 0) keep(word(GDV_DRAIN_LOG_WORD_TRACKERS, uint64_t(expect.trackers), "trackers in use"));
+  if (expect.busy >= 0) keep(word(GDV_DRAIN_LOG_WORD_BUSY, uint64_t(expect.busy), "busy bits"));
+  if ((log[GDV_DRAIN_LOG_WORD_BUSY] >> 4) != 0)
+    keep(word(GDV_DRAIN_LOG_WORD_BUSY, log[GDV_DRAIN_LOG_WORD_BUSY] & 0xF, "busy bits"));
+  for (unsigned index = 9; index < 16; ++index) keep(word(index, 0, "reserved word"));
+  for (int host = 0; host < kHosts; ++host) {
+    for (int group = 0; group < kGroups; ++group) {
+      const int entry = host * 4 + group;
+      const uint32_t seq = log[GDV_DRAIN_LOG_WORD_SEQ(host, group)];
+      const std::string name = "GRP_SEQ of host " + std::to_string(host) + " group " + std::to_string(group);
+      if (expect.seq[entry] >= 0)
+        keep(word(GDV_DRAIN_LOG_WORD_SEQ(host, group), uint64_t(expect.seq[entry]), name.c_str()));
+      // after an acknowledged quiesce every flush has completed
+      if (expect.clean && (seq & 0xFFFF) != (seq >> 16))
+        keep("log of a clean drain shows " + name + " " + hex(seq) + " with a flush not completed");
+    }
+  }
+  return error;
+}
+
+// the log burst on the log port, against the rules for AW and W
+std::string check_log_burst(const MemWrite& write, const DrainSetup& setup, uint32_t count) {
+  if (!write.log) return "log burst not from the log port";
+  if (write.addr != (setup.log_addr & ~uint64_t{GDV_DRAIN_LOG_BYTES - 1}))
+    return "log AWADDR " + hex(write.addr) + ", expected " + hex(setup.log_addr & ~uint64_t{127});
+  if (write.len != 1) return "log AWLEN " + std::to_string(write.len) + ", expected 1";
+  if (!write.persistent) return "log AWUSER not persistent";
+  if (write.id != (count & 0xF))
+    return "log AWID " + std::to_string(write.id) + ", expected " + std::to_string(count & 0xF);
+  if (write.bytes.size() != GDV_DRAIN_LOG_BYTES)
+    return "log burst wrote " + std::to_string(write.bytes.size()) + " bytes, not all 128 strobes set";
+  return {};
+}
+
+// timing of a drain from the sequence: gather after the quiesce, the log offered after the gather, done after the B
+std::string check_timing(Env& env, const Drain& drain, const DrainSetup& setup, bool clean, uint32_t count = 1) {
+  const uint64_t quiesce_end = clean ? drain.ack : drain.t0 + setup.drain_limit;
+  const uint64_t log_first = quiesce_end + 1 + kGatherCycles;
+  if (!setup.log) {
+    if (drain.done != log_first)
+      return "drain_done rose" + at(drain.done) + ", expected" + at(log_first) + " with logging disabled";
+    return {};
+  }
+  if (env.drain.log_offer != log_first)
+    return "log AW first offered" + at(env.drain.log_offer) + ", expected" + at(log_first);
+  for (const MemWrite& response : env.drain.log_responses) {
+    if (response.b_cycle < log_first || response.b_cycle >= log_first + setup.log_limit || response.id != (count & 0xF))
+      continue;
+    if (drain.done != response.b_cycle + 1)
+      return "drain_done rose" + at(drain.done) + ", expected the cycle after the log B" + at(response.b_cycle);
+    return {};
+  }
+  if (drain.done != log_first + setup.log_limit + 1)
+    return "drain_done rose" + at(drain.done) + " with no log B in time, expected" +
+           at(log_first + setup.log_limit + 1);
+  return {};
+}
+
+// registers of a drain in DONE, against the ports
+std::string check_done_registers(Env& env, const Drain& drain, uint32_t count, uint32_t status, uint32_t causes,
+                                 bool clean) {
+  const uint32_t state = env.drain_read(GDV_DRAIN_REG_STATE);
+  const uint32_t expected_state = GDV_DRAIN_STATE_DONE | GDV_DRAIN_STATE_REQUEST |
+                                  (env.quiesce_ack() ? GDV_DRAIN_STATE_ACK : 0) | GDV_DRAIN_STATE_DONE_OUT |
+                                  (drain.ok ? GDV_DRAIN_STATE_OK_OUT : 0) |
+                                  ((causes & GDV_DRAIN_LOG_FLAG_CAUSE_PF) ? GDV_DRAIN_STATE_CAUSE_PF : 0) |
+                                  ((causes & GDV_DRAIN_LOG_FLAG_CAUSE_START) ? GDV_DRAIN_STATE_CAUSE_START : 0) |
+                                  (clean ? GDV_DRAIN_STATE_CLEAN : 0);
+  const uint32_t mask = ~(GDV_DRAIN_STATE_FILTERED | GDV_DRAIN_STATE_SYNCED);
+  if ((state & mask) != expected_state)
+    return "DRAIN_STATE reads " + hex(state) + " in DONE, expected " + hex(expected_state) +
+           " outside the warning bits";
+  const uint32_t read_count = env.drain_read(GDV_DRAIN_REG_COUNT);
+  if (read_count != (count & 0xFFFF))
+    return "DRAIN_COUNT reads " + std::to_string(read_count) + ", expected " + std::to_string(count);
+  const uint32_t read_status = env.drain_read(GDV_DRAIN_REG_STATUS) & 0xF;
+  if (read_status != status)
+    return "DRAIN_STATUS reads " + hex(read_status) + " in its drain bits, expected " + hex(status);
+  const uint32_t ack_time = env.drain_read(GDV_DRAIN_REG_ACK_TIME);
+  const uint32_t expected_ack = clean ? static_cast<uint32_t>(drain.ack - drain.t0) : GDV_DRAIN_TIME_NONE;
+  if (ack_time != expected_ack) return "DRAIN_ACK_TIME reads " + hex(ack_time) + ", expected " + hex(expected_ack);
+  const uint32_t done_time = env.drain_read(GDV_DRAIN_REG_DONE_TIME);
+  if (done_time != drain.done - drain.t0)
+    return "DRAIN_DONE_TIME reads " + std::to_string(done_time) + ", expected " + std::to_string(drain.done - drain.t0);
+  return env.error();
+}
+
+// RELEASE accepted, then the request, done and ok low from the next cycle and the sequencer back to idle
+std::string release(Env& env) {
+  ApbOpPtr op = env.drain_command(kRelease);
+  if (!env.error().empty()) return env.error();
+  const uint64_t accepted = env.cycle() - 1;
+  if (op->slverr) return "RELEASE got PSLVERR" + at(accepted);
+  env.run(1);
+  if (env.quiesce_request() || env.power_controller.done || env.power_controller.ok)
+    return "request, drain_done or drain_ok still high in the cycle after RELEASE" + at(accepted);
+  if (env.drain.request_fall != accepted + 1)
+    return "quiesce request fell" + at(env.drain.request_fall) + " after RELEASE" + at(accepted);
+  if (!env.wait_drain_idle()) return env.error();
+  return {};
+}
+
+// warning cleared and passed out of the filter, then RELEASE
+std::string power_back_and_release(Env& env) {
+  env.power_restore();
+  env.run(8);
+  return release(env);
+}
+
+std::string start_drain(Env& env, uint64_t* trigger = nullptr) {
+  ApbOpPtr op = env.drain_command(kStart);
+  if (!env.error().empty()) return env.error();
+  if (op->slverr) return "START got PSLVERR" + at(env.cycle() - 1);
+  if (trigger) *trigger = env.cycle() - 1;
+  return {};
+}
+
+void figure_times(TestRun& run, const Drain& drain) {
+  const uint64_t trigger = drain.t0 - 1;
+  run.figures.push_back("cycles from trigger to acknowledge " +
+                        (drain.acked ? std::to_string(drain.ack - trigger) : std::string("none")) + ", to done " +
+                        std::to_string(drain.done - trigger) + " (no target)");
+}
+
+// a drain with no host traffic: the whole sequence, its registers, the log, the snapshot and the release
+std::string test_drain_idle(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.log_id = 0x1D1E0001u;
+  setup.power_fail = false;
+  setup.irq_enable = GDV_DRAIN_STATUS_DONE;
+  std::string result = bring_up(env, setup, 0);
+  if (!result.empty()) return result;
+
+  if (GDV_DRAIN_STATE_STATE(env.drain_read(GDV_DRAIN_REG_STATE)) != GDV_DRAIN_STATE_IDLE) return "not IDLE after reset";
+  uint64_t trigger = 0;
+  if (!(result = start_drain(env, &trigger)).empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  const Drain drain = observed(env, setup);
+  figure_times(run, drain);
+
+  if (drain.t0 != trigger + 1) return "quiesce request rose" + at(drain.t0) + " after START" + at(trigger);
+  if (!drain.acked) return "no acknowledge from an idle bridge";
+  if (drain.ack < drain.t0 + 2 || drain.ack > drain.t0 + 5)
+    return "acknowledge of an idle bridge" + at(drain.ack) + ", request" + at(drain.t0) + ", expected 2 to 5 cycles";
+  if (!drain.ok) return "drain_ok low after a clean idle drain";
+  if (!(result = check_timing(env, drain, setup, true)).empty()) return result;
+  if (env.drain.log_writes.size() != 1 || env.drain.log_responses.size() != 1)
+    return std::to_string(env.drain.log_writes.size()) + " log bursts, expected one";
+  if (!(result = check_log_burst(env.drain.log_writes.front(), setup, 1)).empty()) return result;
+  if (env.drain.log_responses.front().resp != Resp::okay) return "log B not OKAY";
+
+  LogExpect expect;
+  expect.id = setup.log_id;
+  expect.ack_time = static_cast<int64_t>(drain.ack - drain.t0);
+  expect.quiesce_time = expect.ack_time;
+  if (!(result = check_log(drain.log, expect)).empty()) return result;
+  if (env.fabric->snapshots() != 1) return std::to_string(env.fabric->snapshots()) + " snapshots, expected one at done";
+  if (env.snapshot_drain_log(setup.log_addr) != drain.log) return "snapshot at done lacks the log";
+
+  if (!(result = check_done_registers(env, drain, 1, GDV_DRAIN_STATUS_DONE, GDV_DRAIN_LOG_FLAG_CAUSE_START, true))
+           .empty())
+    return result;
+
+  // interrupt: high the cycle after DONE is set, low the cycle after the clear takes effect. DONE is set in the
+  // first DONE cycle, which can mean that it reads set from that cycle or from the next, so both are taken.
+  if (env.drain.irq_rise != drain.done + 1 && env.drain.irq_rise != drain.done + 2)
+    return "drain_irq rose" + at(env.drain.irq_rise) + ", DONE set" + at(drain.done);
+  env.drain_write(GDV_DRAIN_REG_STATUS, GDV_DRAIN_STATUS_DONE);
+  const uint64_t cleared = env.cycle() - 1;
+  env.run(3);
+  if (env.drain_irq()) return "drain_irq still high after DONE was cleared";
+  if (env.drain.irq_fall != cleared + 2)
+    return "drain_irq fell" + at(env.drain.irq_fall) + " after the clear" + at(cleared);
+  if (env.drain_read(GDV_DRAIN_REG_STATUS) != 0) return "DRAIN_STATUS not clear after writing 1 to DONE";
+
+  if (!(result = release(env)).empty()) return result;
+  if (env.drain.ack_fall != env.drain.request_fall + 1)
+    return "acknowledge fell" + at(env.drain.ack_fall) + ", request" + at(env.drain.request_fall);
+  const uint32_t state = env.drain_read(GDV_DRAIN_REG_STATE);
+  const uint32_t expected_state = GDV_DRAIN_STATE_CAUSE_START | GDV_DRAIN_STATE_CLEAN;
+  if (state != expected_state)
+    return "DRAIN_STATE reads " + hex(state) + " in IDLE after the drain, expected " + hex(expected_state);
+  return finish(env);
+}
+
+std::string test_drain_log_disabled(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.log = false;
+  setup.log_id = 0x0FF10001u;
+  std::string result = bring_up(env, setup, 0);
+  if (!result.empty()) return result;
+  const DrainLog before = env.read_drain_log(setup.log_addr);
+
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  const Drain drain = observed(env, setup);
+  if (!drain.acked) return "no acknowledge from an idle bridge";
+  if (!drain.ok) return "drain_ok low with logging disabled after a clean drain";
+  if (!(result = check_timing(env, drain, setup, true)).empty()) return result;
+  if (!env.drain.log_writes.empty() || env.drain.log_offer != 0) return "log burst written with LOG_EN clear";
+  if (env.read_drain_log(setup.log_addr) != before) return "log memory changed with LOG_EN clear";
+  if (!(result = check_done_registers(env, drain, 1, GDV_DRAIN_STATUS_DONE, GDV_DRAIN_LOG_FLAG_CAUSE_START, true))
+           .empty())
+    return result;
+  if (!(result = release(env)).empty()) return result;
+  return finish(env);
+}
+
+// two drains, the second after a new DRAIN_LOG_ID, into the same place
+std::string test_drain_log_ids(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.log_id = 0xB0070001u;
+  setup.filter = 4;
+  std::string result = bring_up(env, setup, 0);
+  if (!result.empty()) return result;
+
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  Drain first = observed(env, setup);
+  LogExpect expect;
+  expect.id = setup.log_id;
+  if (!(result = check_log(first.log, expect)).empty()) return "first drain: " + result;
+  if (!(result = check_log_burst(env.drain.log_writes.back(), setup, 1)).empty()) return "first drain: " + result;
+  if (!(result = release(env)).empty()) return result;
+
+  // next boot's identifier, then a power-fail drain
+  env.drain_write(GDV_DRAIN_REG_LOG_ID, 0xB0070002u);
+  const uint64_t power = env.cycle() + 5;
+  env.power.fail(power);
+  if (!env.wait_drain_done(5000)) return env.error();
+  Drain second = observed(env, setup);
+  if (second.t0 != filtered_rise(power, setup.filter) + 1)
+    return "power-fail drain requested" + at(second.t0) + ", warning from the edge of cycle " + std::to_string(power) +
+           " with a filter of " + std::to_string(setup.filter);
+  expect.id = 0xB0070002u;
+  expect.count = 2;
+  expect.causes = GDV_DRAIN_LOG_FLAG_CAUSE_PF;
+  if (!(result = check_log(second.log, expect)).empty()) return "second drain: " + result;
+  if (env.drain.log_writes.size() != 2)
+    return std::to_string(env.drain.log_writes.size()) + " log bursts after two drains";
+  if (!(result = check_log_burst(env.drain.log_writes.back(), setup, 2)).empty()) return "second drain: " + result;
+  if (!(result = check_done_registers(env, second, 2, GDV_DRAIN_STATUS_DONE, GDV_DRAIN_LOG_FLAG_CAUSE_PF, true))
+           .empty())
+    return result;
+
+  // RELEASE is refused while the warning is held
+  ApbOpPtr refused = env.drain_command(kRelease);
+  if (!refused->slverr) return "RELEASE accepted while the filtered warning is high with PF_EN set";
+  if (!env.quiesce_request()) return "request fell after a refused RELEASE";
+  if (!(result = power_back_and_release(env)).empty()) return result;
+  return finish(env);
+}
+
+// pulses up to one cycle shorter than the filter are glitches, one of exactly the filter length is a warning
+std::string test_drain_glitch(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.filter = 8;
+  setup.irq_enable = GDV_DRAIN_STATUS_GLITCH;
+  std::string result = bring_up(env, setup, 0);
+  if (!result.empty()) return result;
+
+  uint32_t glitches = 0;
+  env.power_pulse(0, 3);
+  env.run(20);
+  for (uint32_t length = 1; length < setup.filter; ++length) {
+    env.power_pulse(length, 3);
+    ++glitches;
+    env.run(length + 20);
+    if (!env.error().empty()) return env.error();
+  }
+  if (env.drain.requests != 0) return "a pulse shorter than DRAIN_FILTER started a drain";
+  uint32_t count = env.drain_read(GDV_DRAIN_REG_GLITCH_COUNT);
+  if (count != glitches)
+    return "DRAIN_GLITCH_COUNT reads " + std::to_string(count) + " after " + std::to_string(glitches) + " glitches";
+  if (env.drain_read(GDV_DRAIN_REG_STATUS) != GDV_DRAIN_STATUS_GLITCH) return "DRAIN_STATUS does not show GLITCH alone";
+  if (!env.drain_irq()) return "drain_irq low with GLITCH and its enable set";
+  env.drain_write(GDV_DRAIN_REG_STATUS, GDV_DRAIN_STATUS_GLITCH);
+  env.run(2);
+  if (env.drain_irq()) return "drain_irq high after GLITCH was cleared";
+
+  // exactly the filter length passes, with a filtered warning of one cycle
+  const uint64_t power = env.cycle() + 3;
+  env.power.pulse(power, setup.filter);
+  if (!env.wait_drain_done(5000)) return env.error();
+  Drain drain = observed(env, setup);
+  if (drain.t0 != filtered_rise(power, setup.filter) + 1)
+    return "drain from a pulse of DRAIN_FILTER cycles requested" + at(drain.t0) + ", expected" +
+           at(filtered_rise(power, setup.filter) + 1);
+  if (env.drain_read(GDV_DRAIN_REG_GLITCH_COUNT) != glitches)
+    return "a pulse of DRAIN_FILTER cycles counted as a glitch";
+  LogExpect expect;
+  expect.causes = GDV_DRAIN_LOG_FLAG_CAUSE_PF;
+  expect.id = setup.log_id;
+  if (!(result = check_log(drain.log, expect)).empty()) return result;
+  if (!(result = release(env)).empty()) return result;
+
+  // a filter of 0 acts as 1
+  env.drain_write(GDV_DRAIN_REG_FILTER, 0);
+  const uint64_t short_power = env.cycle() + 3;
+  env.power.pulse(short_power, 1);
+  if (!env.wait_drain_done(5000)) return env.error();
+  if (env.drain.request_rise != filtered_rise(short_power, 0) + 1)
+    return "one-cycle pulse with DRAIN_FILTER 0 requested" + at(env.drain.request_rise) + ", expected" +
+           at(filtered_rise(short_power, 0) + 1);
+  if (!(result = release(env)).empty()) return result;
+  count = env.drain_read(GDV_DRAIN_REG_GLITCH_COUNT);
+  if (count != glitches) return "DRAIN_GLITCH_COUNT reads " + std::to_string(count) + " at the end";
+  return finish(env);
+}
+
+// a warning with PF_EN clear starts nothing, START still drains, and setting PF_EN under the warning drains at once
+std::string test_drain_pf_disabled(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.power_fail = false;
+  setup.filter = 6;
+  setup.irq_enable = GDV_DRAIN_STATUS_PF_IGNORED;
+  std::string result = bring_up(env, setup, 0);
+  if (!result.empty()) return result;
+
+  env.power_fail();
+  env.run(40);
+  if (env.drain.requests != 0) return "warning with PF_EN clear started a drain";
+  uint32_t status = env.drain_read(GDV_DRAIN_REG_STATUS);
+  if (status != GDV_DRAIN_STATUS_PF_IGNORED) return "DRAIN_STATUS reads " + hex(status) + ", expected PF_IGNORED";
+  if (!env.drain_irq()) return "drain_irq low with PF_IGNORED and its enable set";
+  uint32_t state = env.drain_read(GDV_DRAIN_REG_STATE);
+  if (!(state & GDV_DRAIN_STATE_FILTERED) || !(state & GDV_DRAIN_STATE_SYNCED))
+    return "DRAIN_STATE reads " + hex(state) + " under a held warning";
+
+  // START under the warning has only its own cause, and RELEASE is allowed while PF_EN is clear
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  Drain drain = observed(env, setup);
+  LogExpect expect;
+  expect.id = setup.log_id;
+  if (!(result = check_log(drain.log, expect)).empty()) return result;
+  if (!(result = release(env)).empty()) return result;
+
+  // PF_EN set while the warning is high: a drain starts from IDLE
+  env.drain_write(GDV_DRAIN_REG_CTRL, GDV_DRAIN_CTRL_PF_EN | GDV_DRAIN_CTRL_LOG_EN);
+  const uint64_t written = env.cycle() - 1;
+  if (!env.wait_drain_done(5000)) return env.error();
+  drain = observed(env, setup);
+  if (drain.t0 != written + 2) return "PF_EN set" + at(written) + " under the warning, drain requested" + at(drain.t0);
+  expect.count = 2;
+  expect.causes = GDV_DRAIN_LOG_FLAG_CAUSE_PF;
+  if (!(result = check_log(drain.log, expect)).empty()) return result;
+  if (!(result = power_back_and_release(env)).empty()) return result;
+  return finish(env);
+}
+
+struct RegisterValue {
+  uint8_t offset;
+  uint32_t reset;
+  uint32_t written;
+  uint32_t read_back;
+};
+
+// register file: reset values, masks, refused accesses, and what is refused outside IDLE and DONE
+std::string test_drain_registers(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  env.start();
+  map_windows(env, 1, 1);
+  if (!env.error().empty()) return env.error();
+
+  const std::vector<RegisterValue> values = {
+      {GDV_DRAIN_REG_ID, GDV_DRAIN_ID, 0, GDV_DRAIN_ID},
+      {GDV_DRAIN_REG_CTRL, 0, 0xFFFFFFFFu, 0x3},
+      {GDV_DRAIN_REG_STATUS, 0, 0, 0},
+      {GDV_DRAIN_REG_IRQ_EN, 0, 0xFFFFFFFFu, 0x3F},
+      {GDV_DRAIN_REG_STATE, 0, 0xFFFFFFFFu, 0},
+      {GDV_DRAIN_REG_FILTER, 16, 0xFFFFFFFFu, 0xFFFF},
+      {GDV_DRAIN_REG_LIMIT, 0x100000, 0xFFFFFFFFu, GDV_DRAIN_LIMIT_MASK},
+      {GDV_DRAIN_REG_LOG_LIMIT, 0x100000, 0xFFFFFFFFu, GDV_DRAIN_LIMIT_MASK},
+      {GDV_DRAIN_REG_LOG_ADDR_LO, 0, 0xFFFFFFFFu, GDV_DRAIN_LOG_ADDR_LO_MASK},
+      {GDV_DRAIN_REG_LOG_ADDR_HI, 0, 0xFFFFFFFFu, GDV_DRAIN_LOG_ADDR_HI_MASK},
+      {GDV_DRAIN_REG_LOG_ID, 0, 0xFFFFFFFFu, 0xFFFFFFFFu},
+      {GDV_DRAIN_REG_COUNT, 0, 0xFFFFFFFFu, 0},
+      {GDV_DRAIN_REG_ACK_TIME, 0, 0xFFFFFFFFu, 0},
+      {GDV_DRAIN_REG_DONE_TIME, 0, 0xFFFFFFFFu, 0},
+      {GDV_DRAIN_REG_GLITCH_COUNT, 0, 0xFFFFFFFFu, 0},
+  };
+  for (const RegisterValue& value : values) {
+    const uint32_t read = env.drain_read(value.offset);
+    if (read != value.reset) return "register " + hex(value.offset) + " reads " + hex(read) + " after reset";
+  }
+  if (env.drain_read(GDV_DRAIN_REG_CMD) != 0) return "DRAIN_CMD does not read 0";
+
+  // masks in IDLE, with the read-only registers ignoring the write without error
+  for (const RegisterValue& value : values) {
+    if (value.offset == GDV_DRAIN_REG_STATUS) continue;
+    env.drain_write(value.offset, value.written);
+    const uint32_t read = env.drain_read(value.offset);
+    if (read != value.read_back)
+      return "register " + hex(value.offset) + " reads " + hex(read) + " after writing " + hex(value.written);
+  }
+  env.drain_write(GDV_DRAIN_REG_CTRL, 0xFFFFFFFCu);
+  if (env.drain_read(GDV_DRAIN_REG_CTRL) != 0) return "DRAIN_CTRL kept bits outside PF_EN and LOG_EN";
+  if (!env.error().empty()) return env.error();
+
+  // refused accesses
+  struct Refused {
+    uint8_t addr;
+    bool write;
+    uint8_t strb;
+    const char* what;
+  };
+  const std::vector<Refused> refused = {
+      {0x02, false, 0xF, "unaligned read"},          {0x19, true, 0xF, "unaligned write"},
+      {0x40, false, 0xF, "read past the file"},      {0xFC, true, 0xF, "write past the file"},
+      {0x2C, true, 0x7, "write with three strobes"}, {0x18, true, 0x0, "write without strobes"},
+  };
+  for (const Refused& access : refused) {
+    auto op = std::make_shared<ApbOp>();
+    op->addr = access.addr;
+    op->write = access.write;
+    op->wdata = 0x12345678u;
+    op->strb = access.strb;
+    env.drain_apb->submit(op);
+    if (!env.run_until([&] { return op->done; }, 100)) return std::string(access.what) + " never completed";
+    if (!op->slverr) return std::string(access.what) + " without PSLVERR";
+  }
+  if (env.drain_read(GDV_DRAIN_REG_LOG_ID) != 0xFFFFFFFFu || env.drain_read(GDV_DRAIN_REG_FILTER) != 0xFFFF)
+    return "a refused write changed a register";
+  if (!env.drain_command(kRelease)->slverr) return "RELEASE in IDLE without PSLVERR";
+  if (!env.drain_command(kStart | kRelease)->slverr) return "DRAIN_CMD with both bits without PSLVERR";
+  if (env.drain_command(0)->slverr) return "DRAIN_CMD with no bit got PSLVERR";
+  env.run(10);
+  if (env.drain.requests != 0) return "a refused or empty DRAIN_CMD started a drain";
+
+  // quiesce held open by a write whose B is held
+  DrainSetup setup;
+  setup.power_fail = false;
+  env.drain_configure(setup);
+  bool hold = true;
+  env.fabric->hold_b = [&](const MemWrite&) { return hold; };
+  OpPtr write = env.host_write(1, 3, window_base(1, 0) + 0x100, random_bytes(env.random, 64));
+  if (!env.run_until([&] { return write->done; }, 2000)) return stuck(env, "write not answered");
+  std::string result = start_drain(env);
+  if (!result.empty()) return result;
+  env.run(30);
+  uint32_t state = env.drain_read(GDV_DRAIN_REG_STATE);
+  if (GDV_DRAIN_STATE_STATE(state) != GDV_DRAIN_STATE_QUIESCE)
+    return "DRAIN_STATE shows " + state_name(state) + " with a B held, expected QUIESCE";
+
+  const std::vector<uint8_t> configuration = {
+      GDV_DRAIN_REG_CTRL,        GDV_DRAIN_REG_FILTER,      GDV_DRAIN_REG_LIMIT, GDV_DRAIN_REG_LOG_LIMIT,
+      GDV_DRAIN_REG_LOG_ADDR_LO, GDV_DRAIN_REG_LOG_ADDR_HI, GDV_DRAIN_REG_LOG_ID};
+  auto refuse_configuration = [&](const char* when) -> std::string {
+    for (uint8_t offset : configuration) {
+      const uint32_t before = env.drain_read(offset);
+      ApbOpPtr op = env.drain_apb_op(offset, true, ~before);
+      if (!env.run_until([&] { return op->done; }, 100)) return "configuration write never completed";
+      if (!op->slverr) return "configuration write to " + hex(offset) + " in " + when + " without PSLVERR";
+      if (env.drain_read(offset) != before) return "refused configuration write changed " + hex(offset);
+    }
+    if (!env.drain_command(kStart)->slverr) return std::string("START in ") + when + " without PSLVERR";
+    return env.error();
+  };
+  if (!(result = refuse_configuration("QUIESCE")).empty()) return result;
+  if (!env.drain_command(kRelease)->slverr) return "RELEASE in QUIESCE without PSLVERR";
+  env.drain_write(GDV_DRAIN_REG_IRQ_EN, GDV_DRAIN_STATUS_DONE);
+  env.drain_write(GDV_DRAIN_REG_STATUS, 0x3F);
+  if (!env.error().empty()) return env.error();
+
+  hold = false;
+  if (!env.wait_drain_done(5000)) return env.error();
+  if (!(result = refuse_configuration("DONE")).empty()) return result;
+  if (!env.drain_irq()) return "drain_irq low in DONE with its enable set in QUIESCE";
+  if (!(result = release(env)).empty()) return result;
+  env.drain_write(GDV_DRAIN_REG_LOG_ID, 0x600D0002u);
+  if (env.drain_read(GDV_DRAIN_REG_LOG_ID) != 0x600D0002u) return "configuration write refused back in IDLE";
+  return finish(env);
+}
+
+// a configuration write and a START in the cycle in which a warning triggers
+std::string test_drain_trigger_collisions(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.filter = 5;
+  setup.log_id = 0xC0111DE0u;
+  std::string result = bring_up(env, setup, 0);
+  if (!result.empty()) return result;
+
+  // the trigger wins over DRAIN_LOG_ID written in its cycle
+  uint64_t completion = env.cycle() + 40;
+  uint64_t power = completion - 2 - setup.filter;
+  env.power.fail(power);
+  env.run_until([&] { return env.cycle() + 1 == completion; }, 100);
+  ApbOpPtr write = env.drain_apb_op(GDV_DRAIN_REG_LOG_ID, true, 0xBAD0BAD0u);
+  if (!env.run_until([&] { return write->done; }, 100)) return "DRAIN_LOG_ID write never completed";
+  if (env.cycle() - 1 != completion)
+    return "DRAIN_LOG_ID write completed" + at(env.cycle() - 1) + ", planned" + at(completion);
+  if (!write->slverr) return "configuration write in the cycle of a trigger without PSLVERR";
+  if (!env.wait_drain_done(5000)) return env.error();
+  Drain drain = observed(env, setup);
+  if (drain.t0 != completion + 1) return "drain requested" + at(drain.t0) + ", trigger" + at(completion);
+  LogExpect expect;
+  expect.id = setup.log_id;
+  expect.causes = GDV_DRAIN_LOG_FLAG_CAUSE_PF;
+  if (!(result = check_log(drain.log, expect)).empty()) return result;
+  if (!(result = power_back_and_release(env)).empty()) return result;
+  if (env.drain_read(GDV_DRAIN_REG_LOG_ID) != setup.log_id) return "DRAIN_LOG_ID changed by the refused write";
+
+  // START in the cycle of a trigger is one drain with both causes
+  completion = env.cycle() + 40;
+  power = completion - 2 - setup.filter;
+  env.power.fail(power);
+  env.run_until([&] { return env.cycle() + 1 == completion; }, 100);
+  ApbOpPtr start = env.drain_apb_op(GDV_DRAIN_REG_CMD, true, kStart);
+  if (!env.run_until([&] { return start->done; }, 100)) return "START never completed";
+  if (start->slverr) return "START in the cycle of a warning trigger got PSLVERR";
+  if (!env.wait_drain_done(5000)) return env.error();
+  drain = observed(env, setup);
+  if (drain.t0 != completion + 1) return "drain requested" + at(drain.t0) + ", trigger" + at(completion);
+  expect.count = 2;
+  expect.causes = GDV_DRAIN_LOG_FLAG_CAUSE_PF | GDV_DRAIN_LOG_FLAG_CAUSE_START;
+  if (!(result = check_log(drain.log, expect)).empty()) return result;
+  if (env.drain.requests != 2) return std::to_string(env.drain.requests) + " drains, expected two";
+  if (!(result = power_back_and_release(env)).empty()) return result;
+
+  // a warning passing the filter in GATHER is a cause in the log, one passing it in LOG only in DRAIN_STATE
+  env.drain_write(GDV_DRAIN_REG_LOG_LIMIT, 3000);
+  setup.log_limit = 3000;
+  env.fabric->log.b_latency_min = 1000;
+  env.fabric->log.b_latency_max = 1000;
+  if (!(result = start_drain(env)).empty()) return result;
+  env.power_fail();
+  if (!env.wait_drain_done(5000)) return env.error();
+  drain = observed(env, setup);
+  expect.count = 3;
+  if (!(result = check_log(drain.log, expect)).empty()) return "warning in QUIESCE: " + result;
+  if (!(result = power_back_and_release(env)).empty()) return result;
+
+  if (!(result = start_drain(env)).empty()) return result;
+  env.run(100);
+  env.power_fail();
+  if (!env.wait_drain_done(5000)) return env.error();
+  drain = observed(env, setup);
+  expect.count = 4;
+  expect.causes = GDV_DRAIN_LOG_FLAG_CAUSE_START;
+  if (!(result = check_log(drain.log, expect)).empty()) return "warning in LOG: " + result;
+  result = check_done_registers(env, drain, 4, GDV_DRAIN_STATUS_DONE,
+                                GDV_DRAIN_LOG_FLAG_CAUSE_PF | GDV_DRAIN_LOG_FLAG_CAUSE_START, true);
+  if (!result.empty()) return "warning in LOG: " + result;
+  if (!(result = power_back_and_release(env)).empty()) return result;
+  return finish(env);
+}
+
+}  // namespace
+
+const std::vector<TestEntry>& drain_tests() {
+  static const std::vector<TestEntry> tests = {
+      {"drain_idle", test_drain_idle},
+      {"drain_log_disabled", test_drain_log_disabled},
+      {"drain_log_ids", test_drain_log_ids},
+      {"drain_glitch", test_drain_glitch},
+      {"drain_pf_disabled", test_drain_pf_disabled},
+      {"drain_registers", test_drain_registers},
+      {"drain_trigger_collisions", test_drain_trigger_collisions},
+  };
+  return tests;
+}
+
+}  // namespace gdv
