@@ -235,6 +235,64 @@ void figure_times(TestRun& run, const Drain& drain) {
                         std::to_string(drain.done - trigger) + " (no target)");
 }
 
+// back-to-back writes of one host to fresh addresses of one window, kept for the snapshot check
+class Writer {
+ public:
+  Writer(Env& env, int host, int window, uint64_t bytes = 256, uint64_t offset = 0)
+      : env_(env), host_(host), window_(window), bytes_(bytes), offset_(offset) {}
+
+  size_t depth = 8;
+  bool enabled = true;
+  std::vector<OpPtr> writes;
+
+  void top_up() {
+    while (enabled && env_.host[host_]->outstanding() < depth && next_ < kBlocks) {
+      const uint64_t addr = window_base(host_, window_) + next_ * 256 + offset_;
+      writes.push_back(
+          env_.host_write(host_, static_cast<uint32_t>(next_ % 4), addr, random_bytes(env_.random, bytes_)));
+      ++next_;
+    }
+  }
+
+ private:
+  // one 256-byte block of the 1 MiB window per write, so no address is written twice
+  static constexpr uint64_t kBlocks = 4000;
+
+  Env& env_;
+  int host_;
+  int window_;
+  uint64_t bytes_;
+  uint64_t offset_;
+  uint64_t next_ = 0;
+};
+
+// persistent writes accepted by cycle last, each byte looked up in the snapshot at done; no test here fails a
+// memory B of these writes
+std::string check_in_snapshot(Env& env, int host, const std::vector<OpPtr>& writes, uint64_t last,
+                              uint64_t* bytes = nullptr) {
+  const PersistImage& image = env.fabric->snapshot();
+  for (const OpPtr& op : writes) {
+    if (!op->accepted || op->accept_cycle > last || op->bresp != Resp::okay) continue;
+    const int window = static_cast<int>((op->addr - window_base(host, 0)) >> 32);
+    if (window < 0 || window > 3) continue;
+    const uint64_t memory = window_xlat(host, window) + (op->addr - window_base(host, window));
+    const uint64_t first = op->addr & 31;
+    for (size_t lane = first; lane < op->data.size(); ++lane) {
+      if (!((op->strb[lane / 32] >> (lane % 32)) & 1)) continue;
+      uint8_t value = 0;
+      const uint64_t addr = memory - first + lane;
+      if (!image.read(addr, &value, nullptr))
+        return "host " + std::to_string(host) + " write to " + hex(op->addr) + " accepted" + at(op->accept_cycle) +
+               " has byte " + hex(addr) + " missing from the snapshot at done";
+      if (value != op->data[lane])
+        return "host " + std::to_string(host) + " write to " + hex(op->addr) + " has byte " + hex(addr) +
+               " changed in the snapshot at done";
+      if (bytes) ++*bytes;
+    }
+  }
+  return {};
+}
+
 // a drain with no host traffic: the whole sequence, its registers, the log, the snapshot and the release
 std::string test_drain_idle(TestRun& run) {
   Env env(run.seed, run.argc, run.argv);
@@ -665,6 +723,452 @@ std::string test_drain_trigger_collisions(TestRun& run) {
   return finish(env);
 }
 
+// four hosts writing back-to-back 256-byte bursts with B after 300 to 800 ns, and a power-fail drain
+std::string test_drain_load(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.log_id = 0x10AD0001u;
+  std::string result = bring_up(env, setup, 1, 0);
+  if (!result.empty()) return result;
+  env.fabric->b_latency_min = (300000 + kClockPeriodPs - 1) / kClockPeriodPs;
+  env.fabric->b_latency_max = 800000 / kClockPeriodPs;
+  env.fabric->log.b_latency_min = env.fabric->b_latency_min;
+  env.fabric->log.b_latency_max = env.fabric->b_latency_max;
+
+  std::vector<std::unique_ptr<Writer>> writers;
+  for (int host = 0; host < kHosts; ++host) writers.push_back(std::make_unique<Writer>(env, host, 0));
+  env.on_cycle = [&] {
+    for (auto& writer : writers) writer->top_up();
+  };
+  env.run(2000);
+  const uint64_t beats_before = env.mem_w_beats;
+  env.run(1000);
+  const double utilization = static_cast<double>(env.mem_w_beats - beats_before) / 10.0;
+  const uint64_t power = env.cycle();
+  env.power_fail();
+  if (!env.wait_drain_done(20000)) return env.error();
+  const Drain drain = observed(env, setup);
+  figure_times(run, drain);
+  run.figures.push_back("memory W utilization over the 1000 cycles before the warning " +
+                        format("%.1f%%", utilization));
+
+  if (drain.t0 != filtered_rise(power, setup.filter) + 1) return "drain requested" + at(drain.t0);
+  if (!drain.acked) return "quiesce under write load not acknowledged within DRAIN_LIMIT";
+  if (!drain.ok) return "drain_ok low after a clean drain with no error";
+  if (!(result = check_timing(env, drain, setup, true)).empty()) return result;
+  LogExpect expect;
+  expect.id = setup.log_id;
+  expect.causes = GDV_DRAIN_LOG_FLAG_CAUSE_PF;
+  expect.ack_time = static_cast<int64_t>(drain.ack - drain.t0);
+  if (!(result = check_log(drain.log, expect)).empty()) return result;
+  uint64_t bytes = 0;
+  for (int host = 0; host < kHosts; ++host) {
+    if (!(result = check_in_snapshot(env, host, writers[host]->writes, drain.t0, &bytes)).empty()) return result;
+  }
+  run.figures.push_back("bytes of writes accepted before the drain point found in the snapshot " +
+                        std::to_string(bytes));
+  if (!(result = check_done_registers(env, drain, 1, GDV_DRAIN_STATUS_DONE, GDV_DRAIN_LOG_FLAG_CAUSE_PF, true)).empty())
+    return result;
+
+  // service resumes, every write accepted so far is answered, then the streams stop
+  if (!(result = power_back_and_release(env)).empty()) return result;
+  env.run(2000);
+  for (auto& writer : writers) writer->enabled = false;
+  env.on_cycle = nullptr;
+  for (int host = 0; host < kHosts; ++host) env.reg_write(host, reg::kFlushReq, 0x51);
+  return finish(env);
+}
+
+// flushes waiting for B, a held FLUSH_SYNC and a record waiting for GRP_COALESCE when the drain starts
+std::string test_drain_flush_pending(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.power_fail = false;
+  std::string result = bring_up(env, setup, 4, 0);
+  if (!result.empty()) return result;
+  env.reg_write(0, GDV_HREG_GRP_COALESCE(1), 4000);
+
+  uint64_t hold_until = ~uint64_t{0};
+  env.fabric->hold_b = [&](const MemWrite& write) {
+    return (write.addr == window_xlat(1, 2) + 0x3000 || write.addr == window_xlat(2, 3) + 0x5000) &&
+           env.cycle() < hold_until;
+  };
+  env.host_write(0, 1, window_base(0, 1) + 0x1000, random_bytes(env.random, 256));
+  env.reg_write(0, reg::kFlushReq, (1u << 16) | 0x11);
+  env.host_write(1, 1, window_base(1, 2) + 0x3000, random_bytes(env.random, 256));
+  env.reg_write(1, reg::kFlushReq, (2u << 16) | 0x22);
+  env.host_write(2, 1, window_base(2, 3) + 0x5000, random_bytes(env.random, 256));
+  OpPtr sync = env.reg_read(2, reg::kFlushSync + 4 * 3, 5);
+  env.run(1200);
+  if (!env.error().empty()) return env.error();
+  if (env.scoreboard.records(0, 1) != 0) return "record of host 0 group 1 sent before its coalescing time";
+  if (sync->done) return "FLUSH_SYNC answered while its write waits for B";
+
+  if (!(result = start_drain(env)).empty()) return result;
+  env.run(300);
+  if (env.drain.ack_seen) return "quiesce acknowledged with two flushes still waiting for B";
+  hold_until = env.cycle();
+  if (!env.wait_drain_done(5000)) return env.error();
+  const Drain drain = observed(env, setup);
+  if (!drain.acked || !drain.ok) return "drain not clean after the held B were returned";
+  if (!sync->done) return "FLUSH_SYNC not answered by the end of the drain";
+  if (Env::read_word(sync) != 0x00010001u) return "FLUSH_SYNC returned " + hex(Env::read_word(sync));
+  if (env.scoreboard.records(0, 1) != 0)
+    return "record of host 0 group 1 sent before its coalescing time ran out, so it did not wait at the trigger";
+
+  LogExpect expect;
+  expect.id = setup.log_id;
+  expect.seq[0 * 4 + 1] = 0x00010001;
+  expect.seq[1 * 4 + 2] = 0x00010001;
+  expect.seq[2 * 4 + 3] = 0x00010001;
+  if (!(result = check_log(drain.log, expect)).empty()) return result;
+
+  // the coalesced record still goes out with the request high
+  if (!env.run_until([&] { return env.scoreboard.records(0, 1) == 1; }, 5000))
+    return env.error().empty() ? "coalesced record never sent during the quiesce" : env.error();
+  if (!env.quiesce_request()) return "request fell before RELEASE";
+  if (env.scoreboard.last_record_status(0, 1) != 1) return "coalesced record does not show success";
+  if (!(result = release(env)).empty()) return result;
+  return finish(env);
+}
+
+// AW and AR handshakes in the cycle the request rises, a two-segment write with its beats after the drain point, and
+// an AW presented one cycle later held until the release
+std::string test_drain_handshake_edge(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.power_fail = false;
+  std::string result = bring_up(env, setup, 1, 0);
+  if (!result.empty()) return result;
+  env.host[0]->w_leads_aw = false;
+  env.host[0]->w_gap = 0.85;
+  env.host_write(1, 2, window_base(1, 0) + 0x600, random_bytes(env.random, 128));
+  if (!env.run_until([&] { return env.idle(); }, 5000)) return stuck(env, "setup write not finished");
+
+  const uint64_t request = apb_completion(env) + 1;
+  OpPtr edge_write;
+  OpPtr edge_read;
+  OpPtr late_write;
+  env.on_cycle = [&] {
+    if (env.cycle() == request) {
+      edge_write = env.host_write(0, 6, window_base(0, 0) + 0x2080, random_bytes(env.random, 256));
+      edge_read = env.host_read(1, 7, window_base(1, 0) + 0x600, 128);
+    }
+    if (env.cycle() == request + 1)
+      late_write = env.host_write(2, 3, window_base(2, 0) + 0x40, random_bytes(env.random, 64));
+  };
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  env.on_cycle = nullptr;
+  const Drain drain = observed(env, setup);
+  if (drain.t0 != request) return "request rose" + at(drain.t0) + ", planned" + at(request);
+  if (!edge_write->accepted || edge_write->accept_cycle != request)
+    return "idle host 0 did not take an AW in the request cycle, so the case was not reached";
+  if (!edge_read->accepted || edge_read->accept_cycle != request)
+    return "idle host 1 did not take an AR in the request cycle, so the case was not reached";
+  if (late_write->accepted) return "AW presented after the drain point accepted" + at(late_write->accept_cycle);
+  if (edge_write->beats_sent != 8) return "write accepted before the drain point did not send all its beats";
+  if (!drain.acked) return "no acknowledge";
+  const uint64_t last_b = env.scoreboard.host_write_b_cycle(0, edge_write->record);
+  if (last_b == 0 || last_b >= drain.ack)
+    return "acknowledge" + at(drain.ack) + " before the last memory B of the write accepted in the request cycle";
+  if (!edge_read->done) return "read accepted in the request cycle not answered during the quiesce";
+  if (!(result = check_in_snapshot(env, 0, {edge_write}, drain.t0)).empty()) return result;
+  if (!drain.ok) return "drain_ok low";
+  LogExpect expect;
+  expect.id = setup.log_id;
+  if (!(result = check_log(drain.log, expect)).empty()) return result;
+
+  if (!(result = release(env)).empty()) return result;
+  if (!env.wait_op(late_write)) return env.error();
+  if (late_write->accept_cycle <= env.drain.request_fall)
+    return "held AW accepted" + at(late_write->accept_cycle) + ", request fell" + at(env.drain.request_fall);
+  return finish(env);
+}
+
+// a memory B held past DRAIN_LIMIT, with a flush waiting behind it, then a DRAIN_LIMIT of 0
+std::string test_drain_timeout(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.power_fail = false;
+  setup.drain_limit = 2000;
+  setup.irq_enable = GDV_DRAIN_STATUS_TIMEOUT;
+  std::string result = bring_up(env, setup, 4, 0);
+  if (!result.empty()) return result;
+
+  bool hold = true;
+  env.fabric->hold_b = [&](const MemWrite& write) { return hold && write.addr == window_xlat(1, 0) + 0x7000; };
+  OpPtr write = env.host_write(1, 2, window_base(1, 0) + 0x7000, random_bytes(env.random, 256));
+  env.reg_write(1, reg::kFlushReq, 0x0777);
+  if (!env.wait_op(write)) return env.error();
+  env.run(200);
+
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(setup.drain_limit + 2000)) return env.error();
+  Drain drain = observed(env, setup);
+  if (drain.acked) return "acknowledged with a memory B held";
+  if (drain.ok) return "drain_ok high after a timeout";
+  if (!(result = check_timing(env, drain, setup, false)).empty()) return result;
+  LogExpect expect;
+  expect.id = setup.log_id;
+  expect.clean = false;
+  expect.quiesce_time = setup.drain_limit;
+  expect.trackers = 1 << 8;
+  expect.seq[1 * 4 + 0] = 0x00000001;
+  if (!(result = check_log(drain.log, expect)).empty()) return result;
+  result = check_done_registers(env, drain, 1, GDV_DRAIN_STATUS_DONE | GDV_DRAIN_STATUS_TIMEOUT,
+                                GDV_DRAIN_LOG_FLAG_CAUSE_START, false);
+  if (!result.empty()) return result;
+  if (!env.drain_irq()) return "drain_irq low with TIMEOUT and its enable set";
+
+  // the late acknowledge changes nothing
+  hold = false;
+  if (!env.run_until([&] { return env.quiesce_ack(); }, 3000)) return stuck(env, "no acknowledge after the B returned");
+  env.run(10);
+  const uint32_t state = env.drain_read(GDV_DRAIN_REG_STATE);
+  if ((state & GDV_DRAIN_STATE_CLEAN) || (state & GDV_DRAIN_STATE_OK_OUT) ||
+      GDV_DRAIN_STATE_STATE(state) != GDV_DRAIN_STATE_DONE)
+    return "DRAIN_STATE reads " + hex(state) + " (" + state_name(state) + ") after a late acknowledge";
+  if (!(result = release(env)).empty()) return result;
+
+  // a limit of 0 times out at once, even on an idle bridge
+  env.drain_write(GDV_DRAIN_REG_LIMIT, 0);
+  setup.drain_limit = 0;
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  drain = observed(env, setup);
+  if (drain.ok) return "drain_ok high after a DRAIN_LIMIT of 0";
+  if (!(result = check_timing(env, drain, setup, false, 2)).empty()) return "DRAIN_LIMIT 0: " + result;
+  expect.count = 2;
+  expect.quiesce_time = 0;
+  expect.trackers = 0;
+  expect.seq[1 * 4 + 0] = 0x00010001;
+  if (!(result = check_log(drain.log, expect)).empty()) return "DRAIN_LIMIT 0: " + result;
+  if (!(result = release(env)).empty()) return result;
+  return finish(env);
+}
+
+// one host keeps RREADY low with its reads filling its read trackers and its writes behind them in its stream
+std::string test_drain_rready_held(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.power_fail = false;
+  setup.drain_limit = 3000;
+  std::string result = bring_up(env, setup, 1, 0);
+  if (!result.empty()) return result;
+
+  std::vector<std::unique_ptr<Writer>> writers;
+  for (int host = 1; host < kHosts; ++host) writers.push_back(std::make_unique<Writer>(env, host, 0));
+  env.on_cycle = [&] {
+    for (auto& writer : writers) writer->top_up();
+  };
+
+  // reads of two segments each, one more than the host's 64 read trackers can hold, then writes
+  env.host[0]->r_ready = 0.0;
+  std::vector<OpPtr> reads;
+  for (int index = 0; index < 33; ++index)
+    reads.push_back(env.host_read(0, 4, window_base(0, 0) + 0x10080 + index * 0x200, 256));
+  std::vector<OpPtr> held_writes;
+  for (int index = 0; index < 4; ++index)
+    held_writes.push_back(
+        env.host_write(0, 5, window_base(0, 0) + 0x40000 + index * 256, random_bytes(env.random, 256)));
+  if (!env.run_until([&] { return held_writes.front()->accepted; }, 5000))
+    return stuck(env, "host 0 writes behind its reads never accepted, so the case was not reached");
+  env.run(500);
+
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(setup.drain_limit + 3000)) return env.error();
+  const Drain drain = observed(env, setup);
+  if (drain.acked) return "quiesce acknowledged while host 0 holds writes behind its reads";
+  if (drain.ok) return "drain_ok high after a timeout";
+  LogExpect expect;
+  expect.id = setup.log_id;
+  expect.clean = false;
+  expect.quiesce_time = setup.drain_limit;
+  expect.trackers = -1;
+  expect.busy = GDV_DRAIN_LOG_BUSY(0);
+  if (!(result = check_log(drain.log, expect)).empty()) return result;
+  for (int host = 1; host < kHosts; ++host) {
+    if (!(result = check_in_snapshot(env, host, writers[host - 1]->writes, drain.t0)).empty()) return result;
+    if (GDV_DRAIN_LOG_TRACKERS(drain.log[GDV_DRAIN_LOG_WORD_TRACKERS], host) != 0)
+      return "log shows write trackers of host " + std::to_string(host) + " in use after it finished";
+  }
+  result = check_done_registers(env, drain, 1, GDV_DRAIN_STATUS_DONE | GDV_DRAIN_STATUS_TIMEOUT,
+                                GDV_DRAIN_LOG_FLAG_CAUSE_START, false);
+  if (!result.empty()) return result;
+
+  // the host takes its data, its writes follow, and service resumes after the release
+  env.host[0]->r_ready = 1.0;
+  for (const OpPtr& read : reads) {
+    if (!env.wait_op(read, 20000)) return env.error();
+  }
+  if (!(result = release(env)).empty()) return result;
+  for (auto& writer : writers) writer->enabled = false;
+  env.on_cycle = nullptr;
+  return finish(env);
+}
+
+// a flush whose write failed and whose record waits for GRP_COALESCE, before and after a GRP_ERR clear
+std::string test_drain_error_after_clear(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.power_fail = false;
+  std::string result = bring_up(env, setup, 4, 0);
+  if (!result.empty()) return result;
+  env.scoreboard.persistent_errors_expected = true;
+  env.reg_write(0, GDV_HREG_GRP_COALESCE(0), 8000);
+  env.reg_write(0, GDV_HREG_GRP_COALESCE(1), 8000);
+  std::vector<uint64_t> failing;
+  env.fabric->fail_b = [&](const MemWrite& write) {
+    return std::find(failing.begin(), failing.end(), write.addr) != failing.end();
+  };
+  auto wait_completed = [&](int group, uint32_t seq) {
+    return env.run_until([&] { return (env.reg_read_wait(0, GDV_HREG_GRP_SEQ(group)) >> 16) == seq; }, 5000);
+  };
+
+  // group 0: the write fails, its flush completes with error, then the host clears GRP_ERR
+  failing.push_back(window_xlat(0, 0) + 0x1000);
+  env.host_write(0, 1, window_base(0, 0) + 0x1000, random_bytes(env.random, 256));
+  env.reg_write(0, reg::kFlushReq, 0x0001);
+  if (!wait_completed(0, 1)) return stuck(env, "flush 1 of group 0 did not complete");
+  env.reg_write(0, GDV_HREG_GRP_ERR(0), 1);
+  if (!env.run_until([&] { return env.reg_read_wait(0, GDV_HREG_GRP_ERR(0)) == 0; }, 2000))
+    return stuck(env, "GRP_ERR of group 0 not cleared with no flush pending");
+  if (env.scoreboard.records(0, 0) != 0) return "record of group 0 sent before its coalescing time";
+
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  Drain drain = observed(env, setup);
+  if (env.scoreboard.records(0, 0) != 0) return "record of group 0 sent before the drain ended";
+  LogExpect expect;
+  expect.id = setup.log_id;
+  expect.errors = GDV_DRAIN_LOG_LAST_ERROR(0, 0);
+  expect.seq[0] = 0x00010001;
+  if (!(result = check_log(drain.log, expect)).empty()) return "group 0: " + result;
+  if (!drain.ok) return "drain_ok low with the error covered by a flush and GRP_ERR cleared";
+  if (!(result = release(env)).empty()) return result;
+
+  // group 1: the host clears GRP_ERR, then a write fails and its flush completes with error
+  env.reg_write(0, GDV_HREG_GRP_ERR(1), 1);
+  env.run(50);
+  failing.push_back(window_xlat(0, 1) + 0x2000);
+  env.host_write(0, 2, window_base(0, 1) + 0x2000, random_bytes(env.random, 256));
+  env.reg_write(0, reg::kFlushReq, (1u << 16) | 0x0002);
+  if (!wait_completed(1, 1)) return stuck(env, "flush 1 of group 1 did not complete");
+  if (env.scoreboard.records(0, 1) != 0) return "record of group 1 sent before its coalescing time";
+
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  drain = observed(env, setup);
+  expect.count = 2;
+  expect.errors = GDV_DRAIN_LOG_LAST_ERROR(0, 0) | GDV_DRAIN_LOG_LAST_ERROR(0, 1) | GDV_DRAIN_LOG_ERROR_PENDING(0, 1);
+  expect.seq[1] = 0x00010001;
+  if (!(result = check_log(drain.log, expect)).empty()) return "group 1: " + result;
+  if (drain.ok) return "drain_ok high with GRP_ERR of host 0 group 1 set";
+  if (!(result = release(env)).empty()) return result;
+  return finish(env);
+}
+
+// a write that fails after the last flush of its group
+std::string test_drain_error_open_epoch(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.power_fail = false;
+  std::string result = bring_up(env, setup, 4, 0);
+  if (!result.empty()) return result;
+  env.scoreboard.persistent_errors_expected = true;
+  env.fabric->fail_b = [&](const MemWrite& write) { return write.addr == window_xlat(2, 2) + 0x9000; };
+
+  env.host_write(2, 1, window_base(2, 2) + 0x8000, random_bytes(env.random, 256));
+  env.reg_write(2, reg::kFlushReq, (2u << 16) | 0x00AA);
+  if (!env.run_until([&] { return env.scoreboard.records(2, 2) == 1; }, 5000))
+    return stuck(env, "no record of the flush");
+  OpPtr lost = env.host_write(2, 1, window_base(2, 2) + 0x9000, random_bytes(env.random, 256));
+  if (!env.run_until([&] { return env.scoreboard.host_write_b_cycle(2, lost->record) != 0; }, 5000))
+    return stuck(env, "failing write got no memory B");
+
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  const Drain drain = observed(env, setup);
+  if (!drain.acked) return "no acknowledge";
+  if (drain.ok) return "drain_ok high with a lost write that no flush covers";
+  LogExpect expect;
+  expect.id = setup.log_id;
+  expect.errors = GDV_DRAIN_LOG_ERROR_PENDING(2, 2);
+  expect.seq[2 * 4 + 2] = 0x00010001;
+  if (!(result = check_log(drain.log, expect)).empty()) return result;
+  if (!(result = check_done_registers(env, drain, 1, GDV_DRAIN_STATUS_DONE, GDV_DRAIN_LOG_FLAG_CAUSE_START, true))
+           .empty())
+    return result;
+  if (!(result = release(env)).empty()) return result;
+
+  // the next flush reports the error
+  env.reg_write(2, reg::kFlushReq, (2u << 16) | 0x00AB);
+  if (!env.run_until([&] { return env.scoreboard.records(2, 2) == 2; }, 5000))
+    return stuck(env, "no record of the next flush");
+  if (env.scoreboard.last_record_status(2, 2) != 2) return "flush after the lost write does not report error";
+  return finish(env);
+}
+
+// a link-down of one host in mid-burst during the quiesce, with another host's plain writes in flight
+std::string test_drain_link_down(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.power_fail = false;
+  std::string result = bring_up(env, setup, 6, 0);
+  if (!result.empty()) return result;
+  env.scoreboard.persistent_errors_expected = true;
+
+  Writer cut(env, 1, 0);
+  Writer plain(env, 2, 4);
+  Writer steady(env, 3, 1);
+  env.host[1]->w_leads_aw = false;
+  env.host[1]->w_gap = 0.8;
+  env.on_cycle = [&] {
+    cut.top_up();
+    plain.top_up();
+    steady.top_up();
+  };
+  env.run(1500);
+  OpPtr burst;
+  if (!env.run_until(
+          [&] {
+            burst = env.host[1]->burst_in_progress();
+            return burst && burst->accepted && burst->beats_sent < 4;
+          },
+          4000))
+    return "no accepted burst of host 1 in progress";
+  if (!(result = start_drain(env)).empty()) return result;
+  env.run(2);
+  if (burst->beats_sent > burst->len) return "burst finished before the link-down, so the case was not reached";
+  env.set_link(1, false);
+  env.run(40);
+  env.set_link(1, true);
+  if (!env.wait_drain_done(20000)) return env.error();
+  const Drain drain = observed(env, setup);
+  if (!drain.acked) return "quiesce not acknowledged after a link-down";
+  if (drain.ok) return "drain_ok high after a persistent write was dropped";
+  if (burst->bresp != Resp::slverr) return "write cut by the link-down did not get SLVERR";
+
+  LogExpect expect;
+  expect.id = setup.log_id;
+  expect.errors = GDV_DRAIN_LOG_ERROR_PENDING(1, 0);
+  if (!(result = check_log(drain.log, expect)).empty()) return result;
+  for (const OpPtr& op : plain.writes) {
+    if (!op->accepted || op->accept_cycle > drain.t0) continue;
+    if (env.scoreboard.host_write_b_cycle(2, op->record) == 0 ||
+        env.scoreboard.host_write_b_cycle(2, op->record) >= drain.ack)
+      return "plain write of host 2 accepted" + at(op->accept_cycle) + " has no memory B before the acknowledge";
+  }
+  if (!(result = check_in_snapshot(env, 3, steady.writes, drain.t0)).empty()) return result;
+
+  if (!(result = release(env)).empty()) return result;
+  env.run(1000);
+  cut.enabled = plain.enabled = steady.enabled = false;
+  env.on_cycle = nullptr;
+  return finish(env);
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& drain_tests() {
@@ -676,6 +1180,14 @@ const std::vector<TestEntry>& drain_tests() {
       {"drain_pf_disabled", test_drain_pf_disabled},
       {"drain_registers", test_drain_registers},
       {"drain_trigger_collisions", test_drain_trigger_collisions},
+      {"drain_load", test_drain_load},
+      {"drain_flush_pending", test_drain_flush_pending},
+      {"drain_handshake_edge", test_drain_handshake_edge},
+      {"drain_timeout", test_drain_timeout},
+      {"drain_rready_held", test_drain_rready_held},
+      {"drain_error_after_clear", test_drain_error_after_clear},
+      {"drain_error_open_epoch", test_drain_error_open_epoch},
+      {"drain_link_down", test_drain_link_down},
   };
   return tests;
 }
