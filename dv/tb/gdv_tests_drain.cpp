@@ -1110,6 +1110,56 @@ std::string test_drain_error_open_epoch(TestRun& run) {
   return finish(env);
 }
 
+// the filtered warning rising at each cycle offset around an accepted or refused RELEASE
+std::string test_drain_release_race(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.log = false;
+  setup.filter = 4;
+  std::string result = bring_up(env, setup, 0);
+  if (!result.empty()) return result;
+
+  uint32_t count = 0;
+  for (int offset = -3; offset <= 6; ++offset) {
+    const std::string name = "warning at offset " + std::to_string(offset) + ": ";
+    if (!(result = start_drain(env)).empty()) return name + result;
+    ++count;
+    if (!env.wait_drain_done(2000)) return name + env.error();
+
+    // RELEASE completes in cycle release_cycle, the filtered warning rises in release_cycle + offset
+    const uint64_t release_cycle = env.cycle() + 20;
+    env.power.fail(release_cycle + offset - 2 - setup.filter);
+    env.run_until([&] { return env.cycle() + 1 == release_cycle; }, 100);
+    ApbOpPtr op = env.drain_apb_op(GDV_DRAIN_REG_CMD, true, kRelease);
+    if (!env.run_until([&] { return op->done; }, 100)) return name + "RELEASE never completed";
+    if (env.cycle() - 1 != release_cycle) return name + "RELEASE completed" + at(env.cycle() - 1);
+
+    if (offset <= 0) {
+      if (!op->slverr) return name + "RELEASE accepted with the filtered warning high";
+      env.run(20);
+      if (!env.quiesce_request() || !env.power_controller.done) return name + "refused RELEASE ended the drain";
+      if (!(result = power_back_and_release(env)).empty()) return name + result;
+      continue;
+    }
+    if (op->slverr) return name + "RELEASE refused with the filtered warning low";
+    if (!env.run_until([&] { return env.drain.requests == count + 1; }, 200))
+      return name + "no drain after the warning rose" + at(release_cycle + offset) + " behind a RELEASE";
+    ++count;
+    if (env.drain.request_fall != release_cycle + 1) return name + "request fell" + at(env.drain.request_fall);
+    const uint64_t trigger = std::max<uint64_t>(env.drain.ack_fall + 1, release_cycle + offset);
+    if (env.drain.request_rise != trigger + 1)
+      return name + "new drain requested" + at(env.drain.request_rise) + ", acknowledge fell" + at(env.drain.ack_fall) +
+             ", so expected" + at(trigger + 1);
+    if (!env.wait_drain_done(2000)) return name + env.error();
+    const uint32_t state = env.drain_read(GDV_DRAIN_REG_STATE);
+    if (!(state & GDV_DRAIN_STATE_CAUSE_PF) || (state & GDV_DRAIN_STATE_CAUSE_START))
+      return name + "DRAIN_STATE reads " + hex(state) + ", expected the power-fail cause alone";
+    if (env.drain_read(GDV_DRAIN_REG_COUNT) != count) return name + "DRAIN_COUNT does not count the new drain";
+    if (!(result = power_back_and_release(env)).empty()) return name + result;
+  }
+  return finish(env);
+}
+
 // a link-down of one host in mid-burst during the quiesce, with another host's plain writes in flight
 std::string test_drain_link_down(TestRun& run) {
   Env env(run.seed, run.argc, run.argv);
@@ -1169,6 +1219,341 @@ std::string test_drain_link_down(TestRun& run) {
   return finish(env);
 }
 
+// log B with SLVERR, then a clean log
+std::string test_drain_log_slverr(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.power_fail = false;
+  std::string result = bring_up(env, setup, 0);
+  if (!result.empty()) return result;
+  bool failing = true;
+  env.fabric->log.fail_b = [&](const MemWrite&) { return failing; };
+
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  Drain drain = observed(env, setup);
+  if (drain.ok) return "drain_ok high after a log B with SLVERR";
+  if (!drain.acked) return "no acknowledge";
+  if (!(result = check_timing(env, drain, setup, true)).empty()) return result;
+  LogExpect expect;
+  expect.id = setup.log_id;
+  if (!(result = check_log(drain.log, expect)).empty()) return result;
+  if (env.snapshot_drain_log(setup.log_addr)[0] == GDV_DRAIN_LOG_SIGNATURE)
+    return "log with SLVERR in the protected image";
+  result = check_done_registers(env, drain, 1, GDV_DRAIN_STATUS_DONE | GDV_DRAIN_STATUS_LOG_ERR,
+                                GDV_DRAIN_LOG_FLAG_CAUSE_START, true);
+  if (!result.empty()) return result;
+  if (!(result = release(env)).empty()) return result;
+
+  failing = false;
+  env.drain_write(GDV_DRAIN_REG_STATUS, 0x3F);
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  drain = observed(env, setup);
+  if (!drain.ok) return "drain_ok low after a clean drain with an OKAY log";
+  expect.count = 2;
+  if (!(result = check_log(drain.log, expect)).empty()) return result;
+  if (env.snapshot_drain_log(setup.log_addr) != drain.log) return "OKAY log missing from the protected image";
+  if (!(result = check_done_registers(env, drain, 2, GDV_DRAIN_STATUS_DONE, GDV_DRAIN_LOG_FLAG_CAUSE_START, true))
+           .empty())
+    return result;
+  if (!(result = release(env)).empty()) return result;
+  return finish(env);
+}
+
+// log B held past LOG_LIMIT and taken late, then a log AW held past LOG_LIMIT that a later drain waits for
+std::string test_drain_log_timeout(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.power_fail = false;
+  setup.log_limit = 400;
+  std::string result = bring_up(env, setup, 0);
+  if (!result.empty()) return result;
+  bool hold = true;
+  env.fabric->log.hold_b = [&](const MemWrite&) { return hold; };
+
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  Drain drain = observed(env, setup);
+  if (drain.ok) return "drain_ok high with no log B";
+  if (!(result = check_timing(env, drain, setup, true)).empty()) return result;
+  const uint32_t timed_out = GDV_DRAIN_STATUS_DONE | GDV_DRAIN_STATUS_LOG_TIMEOUT;
+  if (!(result = check_done_registers(env, drain, 1, timed_out, GDV_DRAIN_LOG_FLAG_CAUSE_START, true)).empty())
+    return result;
+
+  // the late B is taken and changes nothing
+  hold = false;
+  if (!env.run_until([&] { return !env.drain.log_responses.empty(); }, 2000))
+    return stuck(env, "late log B never taken");
+  env.run(10);
+  if (!(result = check_done_registers(env, drain, 1, timed_out, GDV_DRAIN_LOG_FLAG_CAUSE_START, true)).empty())
+    return "after the late B: " + result;
+  LogExpect expect;
+  expect.id = setup.log_id;
+  if (!(result = check_log(env.read_drain_log(setup.log_addr), expect)).empty()) return result;
+  if (!(result = release(env)).empty()) return result;
+  env.drain_write(GDV_DRAIN_REG_STATUS, 0x3F);
+
+  // the AW of the second log is never accepted in its LOG, and stays offered
+  env.fabric->log.aw_ready = 0.0;
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  drain = observed(env, setup);
+  if (drain.ok) return "drain_ok high with the log AW never accepted";
+  if (!(result = check_done_registers(env, drain, 2, timed_out, GDV_DRAIN_LOG_FLAG_CAUSE_START, true)).empty())
+    return "second drain: " + result;
+  if (!(result = release(env)).empty()) return result;
+  env.drain_write(GDV_DRAIN_REG_STATUS, 0x3F);
+
+  // a third drain waits for the second burst before it offers its own
+  env.drain_write(GDV_DRAIN_REG_LOG_LIMIT, 3000);
+  setup.log_limit = 3000;
+  if (!(result = start_drain(env)).empty()) return result;
+  env.run(150);
+  if (env.drain.log_writes.size() != 1) return "a log burst completed while the fabric refused AW";
+  env.fabric->log.aw_ready = 1.0;
+  if (!env.wait_drain_done(5000)) return env.error();
+  drain = observed(env, setup);
+  if (env.drain.log_writes.size() != 3)
+    return std::to_string(env.drain.log_writes.size()) + " log bursts, expected three";
+  if (!(result = check_log_burst(env.drain.log_writes[1], setup, 2)).empty()) return "second burst: " + result;
+  if (!(result = check_log_burst(env.drain.log_writes[2], setup, 3)).empty()) return "third burst: " + result;
+  if (env.drain.log_offer <= env.drain.log_writes[1].last_cycle)
+    return "third log AW offered" + at(env.drain.log_offer) + " before the second burst's last W" +
+           at(env.drain.log_writes[1].last_cycle);
+  if (!drain.ok) return "drain_ok low after the third log was written";
+  expect.count = 3;
+  if (!(result = check_log(drain.log, expect)).empty()) return "third drain: " + result;
+  if (!(result = check_done_registers(env, drain, 3, GDV_DRAIN_STATUS_DONE, GDV_DRAIN_LOG_FLAG_CAUSE_START, true))
+           .empty())
+    return "third drain: " + result;
+  if (!(result = release(env)).empty()) return result;
+  return finish(env);
+}
+
+// random host traffic and flushes around a drain, then service resumes with every bridge check on
+std::string test_drain_release_traffic(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.power_fail = false;
+  std::string result = bring_up(env, setup, 6, 0);
+  if (!result.empty()) return result;
+
+  std::vector<std::unique_ptr<RandomTraffic>> traffic;
+  for (int host = 0; host < kHosts; ++host) {
+    traffic.push_back(std::make_unique<RandomTraffic>(env, host, 6, 600));
+    traffic.back()->flush_percent = 6;
+    traffic.back()->sync_percent = 2;
+  }
+  env.on_cycle = [&] {
+    for (auto& source : traffic) source->top_up();
+  };
+  env.run(2500);
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(20000)) return env.error();
+  Drain drain = observed(env, setup);
+  if (!drain.acked || !drain.ok) return "drain under random traffic not clean";
+  LogExpect expect;
+  expect.id = setup.log_id;
+  expect.seq.fill(-1);
+  if (!(result = check_log(drain.log, expect)).empty()) return result;
+  if (!(result = release(env)).empty()) return result;
+
+  if (!env.run_until(
+          [&] {
+            return std::all_of(traffic.begin(), traffic.end(), [](const auto& source) { return source->done(); });
+          },
+          200000))
+    return stuck(env, "traffic after the release did not finish");
+  env.on_cycle = nullptr;
+  for (int host = 0; host < kHosts; ++host) {
+    for (int group = 0; group < kGroups; ++group) env.reg_write(host, reg::kFlushReq, (uint32_t(group) << 16) | 0xEE);
+  }
+  if (!env.run_until([&] { return env.idle() && env.scoreboard.settled(); }, 50000))
+    return stuck(env, "last flushes not finished");
+
+  // a last drain on the idle bridge logs every GRP_SEQ as the hosts read it
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  drain = observed(env, setup);
+  if (!(result = release(env)).empty()) return result;
+  for (int host = 0; host < kHosts; ++host) {
+    for (int group = 0; group < kGroups; ++group)
+      expect.seq[host * 4 + group] = env.reg_read_wait(host, GDV_HREG_GRP_SEQ(group));
+  }
+  expect.count = 2;
+  if (!(result = check_log(drain.log, expect)).empty()) return "last drain: " + result;
+  return finish(env);
+}
+
+// global reset in the middle of a drain, and accesses in the first cycle after it
+std::string test_drain_reset(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.power_fail = false;
+  setup.log_id = 0x0B007A00u;
+  std::string result = bring_up(env, setup, 1, 0);
+  if (!result.empty()) return result;
+
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  if (!(result = release(env)).empty()) return result;
+  const DrainLog first = env.read_drain_log(setup.log_addr);
+
+  // second drain held in QUIESCE by a held B, then reset
+  env.fabric->hold_b = [](const MemWrite&) { return true; };
+  OpPtr write = env.host_write(1, 1, window_base(1, 0) + 0x300, random_bytes(env.random, 256));
+  if (!env.wait_op(write)) return env.error();
+  if (!(result = start_drain(env)).empty()) return result;
+  env.run(100 + env.random.below(100));
+  if (!env.quiesce_request() || env.power_controller.done) return "second drain not in its quiesce";
+  if (env.drain.log_writes.size() != 1) return "a log burst was written before the reset";
+  env.assert_reset();
+  env.fabric->hold_b = nullptr;
+  env.run(5 + env.random.below(10));
+  if (!env.error().empty()) return env.error();
+  env.release_reset();
+
+  // accesses in the first cycle after reset on every port that takes them
+  OpPtr host_access = env.reg_read(0, reg::kHostInfo, 0x11);
+  OpPtr spad_write = env.reg_write(2, GDV_HREG_SPAD(3), 0x5A5A0003u, 0x12);
+  ApbOpPtr bridge_apb = env.apb(reg::kApbHostBase + reg::kApbWinEn, false, 0);
+  ApbOpPtr drain_apb = env.drain_apb_op(GDV_DRAIN_REG_COUNT, false, 0);
+  if (!env.wait_op(host_access, 2000) || !env.wait_op(spad_write, 2000)) return env.error();
+  if (!env.run_until([&] { return bridge_apb->done && drain_apb->done; }, 200))
+    return "APB reads after reset never completed";
+  if (drain_apb->slverr || drain_apb->rdata != 0) return "DRAIN_COUNT reads " + hex(drain_apb->rdata) + " after reset";
+  if (bridge_apb->rdata != 0) return "WIN_EN of host 0 not zero after reset";
+  if (env.quiesce_request()) return "quiesce request high after reset";
+  const uint32_t state = env.drain_read(GDV_DRAIN_REG_STATE);
+  if (state != 0) return "DRAIN_STATE reads " + hex(state) + " after reset";
+  if (env.drain_read(GDV_DRAIN_REG_LOG_ID) != 0) return "DRAIN_LOG_ID not back to 0 after reset";
+  if (!env.drain.log_writes.empty()) return "log written after the reset";
+  if (first[GDV_DRAIN_LOG_WORD_COUNT] != 1) return "first log lost its count";
+
+  // back to service, and the count restarts
+  for (int host = 0; host < kHosts; ++host) map_windows(env, host, 1);
+  setup.log_id = 0x0B007A01u;
+  env.drain_configure(setup);
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  const Drain drain = observed(env, setup);
+  LogExpect expect;
+  expect.id = setup.log_id;
+  if (!(result = check_log(drain.log, expect)).empty()) return "drain after reset: " + result;
+  if (!(result = check_log_burst(env.drain.log_writes.back(), setup, 1)).empty()) return result;
+  if (!(result = release(env)).empty()) return result;
+  return finish(env);
+}
+
+// random traffic, errors and warning pulses at random cycles, each drain checked as it ends
+std::string test_drain_random(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  DrainSetup setup;
+  setup.filter = 12;
+  std::string result = bring_up(env, setup, 6, 0);
+  if (!result.empty()) return result;
+  for (int host = 0; host < kHosts; ++host) {
+    for (int group = 0; group < kGroups; ++group)
+      env.reg_write(host, GDV_HREG_GRP_COALESCE(group),
+                    static_cast<uint32_t>(env.random.chance(0.5) ? 0 : env.random.below(300)));
+    env.host[host]->b_ready = 0.8;
+    env.host[host]->r_ready = 0.8;
+    env.host[host]->w_gap = 0.1;
+    env.host_memory[host]->aw_ready = 0.7;
+  }
+  env.fabric->aw_ready = 0.8;
+  env.fabric->w_ready = 0.8;
+  env.fabric->b_error = 0.005;
+  env.fabric->log.aw_ready = 0.7;
+  env.fabric->log.b_error = 0.1;
+  env.scoreboard.persistent_errors_expected = true;
+
+  std::vector<std::unique_ptr<RandomTraffic>> traffic;
+  for (int host = 0; host < kHosts; ++host) {
+    traffic.push_back(std::make_unique<RandomTraffic>(env, host, 6, 700));
+    traffic.back()->flush_percent = 5;
+    traffic.back()->clear_percent = 1;
+  }
+  env.on_cycle = [&] {
+    for (auto& source : traffic) source->top_up();
+  };
+
+  uint32_t drains = 0;
+  uint32_t clean = 0;
+  uint32_t glitches = 0;
+  const auto traffic_done = [&] {
+    return std::all_of(traffic.begin(), traffic.end(), [](const auto& source) { return source->done(); });
+  };
+  while (!traffic_done()) {
+    env.run(300 + env.random.below(1500));
+    if (!env.error().empty()) return env.error();
+
+    // a new limit and log enable in IDLE, then a warning pulse or a START
+    setup.drain_limit = env.random.chance(0.3) ? static_cast<uint32_t>(env.random.range(10, 400)) : 4000;
+    setup.log = env.random.chance(0.8);
+    env.drain_write(GDV_DRAIN_REG_LIMIT, setup.drain_limit);
+    env.drain_write(GDV_DRAIN_REG_CTRL, GDV_DRAIN_CTRL_PF_EN | (setup.log ? GDV_DRAIN_CTRL_LOG_EN : 0u));
+    const bool start = env.random.chance(0.2);
+    if (start) {
+      if (!(result = start_drain(env)).empty()) return result;
+    } else {
+      const uint64_t length = env.random.below(3 * setup.filter);
+      env.power_pulse(length);
+      if (length < setup.filter) {
+        ++glitches;
+        continue;
+      }
+    }
+    if (!env.wait_drain_done(setup.drain_limit + 5000)) return env.error();
+    ++drains;
+    const Drain drain = observed(env, setup);
+    const std::string name = "drain " + std::to_string(drains) + ": ";
+
+    // the log of this drain, if its B came back in time
+    const MemWrite* log_b = nullptr;
+    for (const MemWrite& response : env.drain.log_responses) {
+      if (response.b_cycle + 1 == drain.done && response.id == (drains & 0xF)) log_b = &response;
+    }
+    if (setup.log && !log_b) return name + "drain_done did not follow a log B";
+    const bool log_okay = !setup.log || log_b->resp == Resp::okay;
+    const uint32_t status = env.drain_read(GDV_DRAIN_REG_STATUS) & 0xF;
+    const uint32_t expected_status = GDV_DRAIN_STATUS_DONE | (drain.acked ? 0 : GDV_DRAIN_STATUS_TIMEOUT) |
+                                     (log_okay ? 0 : GDV_DRAIN_STATUS_LOG_ERR);
+    if (status != expected_status)
+      return name + "DRAIN_STATUS reads " + hex(status) + ", expected " + hex(expected_status);
+    if (drain.ok && !drain.acked) return name + "drain_ok high after a timeout";
+    if (setup.log) {
+      const uint32_t errors = drain.log[GDV_DRAIN_LOG_WORD_ERRORS] >> 16;
+      if (drain.ok != (drain.acked && errors == 0 && log_okay))
+        return name + "drain_ok " + std::to_string(drain.ok) + " with acknowledge " + std::to_string(drain.acked) +
+               ", error pending " + hex(errors) + " and log B OKAY " + std::to_string(log_okay);
+      LogExpect expect;
+      expect.id = setup.log_id;
+      expect.count = drains;
+      expect.causes = start ? GDV_DRAIN_LOG_FLAG_CAUSE_START : GDV_DRAIN_LOG_FLAG_CAUSE_PF;
+      expect.clean = drain.acked;
+      expect.quiesce_time = drain.acked ? static_cast<int64_t>(drain.ack - drain.t0) : setup.drain_limit;
+      expect.errors = -1;
+      expect.trackers = -1;
+      expect.busy = -1;
+      expect.seq.fill(-1);
+      if (!(result = check_log(drain.log, expect)).empty()) return name + result;
+    }
+    clean += drain.acked;
+    if (!(result = power_back_and_release(env)).empty()) return name + result;
+    env.drain_write(GDV_DRAIN_REG_STATUS, 0x3F);
+  }
+  env.on_cycle = nullptr;
+  run.figures.push_back(std::to_string(drains) + " drains (" + std::to_string(clean) + " clean), " +
+                        std::to_string(glitches) + " pulses shorter than the filter");
+  if (drains == 0) return "no drain happened";
+  for (int host = 0; host < kHosts; ++host) {
+    for (int group = 0; group < kGroups; ++group) env.reg_write(host, reg::kFlushReq, (uint32_t(group) << 16) | 0xEE);
+  }
+  return finish(env);
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& drain_tests() {
@@ -1187,7 +1572,13 @@ const std::vector<TestEntry>& drain_tests() {
       {"drain_rready_held", test_drain_rready_held},
       {"drain_error_after_clear", test_drain_error_after_clear},
       {"drain_error_open_epoch", test_drain_error_open_epoch},
+      {"drain_release_race", test_drain_release_race},
       {"drain_link_down", test_drain_link_down},
+      {"drain_log_slverr", test_drain_log_slverr},
+      {"drain_log_timeout", test_drain_log_timeout},
+      {"drain_release_traffic", test_drain_release_traffic},
+      {"drain_reset", test_drain_reset},
+      {"drain_random", test_drain_random},
   };
   return tests;
 }
