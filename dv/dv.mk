@@ -3,8 +3,8 @@ TOP_OBJ := $(TOP_BUILD)/obj
 TOP_BIN := $(TOP_OBJ)/Vgdv_tb_top
 TOP_JOBS ?= $(if $(JOBS),$(JOBS),8)
 
-# the bridge, the drain sequencer and the bridge's checkers, joined by the testbench top
-TOP_FILE_LISTS ?= rtl/gdv.f rtl/drain.f dv/checkers/checkers.f
+# the bridge with the drain sequencer (rtl/gdv.f takes in rtl/drain.f) and their checkers, joined by the testbench top
+TOP_FILE_LISTS ?= rtl/gdv.f dv/checkers/checkers.f
 
 TB_SOURCES := $(wildcard dv/tb/*.cpp)
 TOP_MODEL ?= 1

@@ -294,8 +294,7 @@ std::string check_in_snapshot(Env& env, int host, const std::vector<OpPtr>& writ
 }
 
 // a drain with no host traffic: the whole sequence, its registers, the log, the snapshot and the release
-std::string test_drain_idle(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_idle(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.log_id = 0x1D1E0001u;
   setup.power_fail = false;
@@ -355,8 +354,7 @@ std::string test_drain_idle(TestRun& run) {
   return finish(env);
 }
 
-std::string test_drain_log_disabled(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_log_disabled(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.log = false;
   setup.log_id = 0x0FF10001u;
@@ -380,8 +378,7 @@ std::string test_drain_log_disabled(TestRun& run) {
 }
 
 // two drains, the second after a new DRAIN_LOG_ID, into the same place
-std::string test_drain_log_ids(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_log_ids(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.log_id = 0xB0070001u;
   setup.filter = 4;
@@ -426,8 +423,7 @@ std::string test_drain_log_ids(TestRun& run) {
 }
 
 // pulses up to one cycle shorter than the filter are glitches, one of exactly the filter length is a warning
-std::string test_drain_glitch(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_glitch(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.filter = 8;
   setup.irq_enable = GDV_DRAIN_STATUS_GLITCH;
@@ -484,8 +480,7 @@ std::string test_drain_glitch(TestRun& run) {
 }
 
 // a warning with PF_EN clear starts nothing, START still drains, and setting PF_EN under the warning drains at once
-std::string test_drain_pf_disabled(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_pf_disabled(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.power_fail = false;
   setup.filter = 6;
@@ -533,8 +528,7 @@ struct RegisterValue {
 };
 
 // register file: reset values, masks, refused accesses, and what is refused outside IDLE and DONE
-std::string test_drain_registers(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_registers(TestRun& run, Env& env) {
   env.start();
   map_windows(env, 1, 1);
   if (!env.error().empty()) return env.error();
@@ -650,8 +644,7 @@ std::string test_drain_registers(TestRun& run) {
 }
 
 // a configuration write and a START in the cycle in which a warning triggers
-std::string test_drain_trigger_collisions(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_trigger_collisions(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.filter = 5;
   setup.log_id = 0xC0111DE0u;
@@ -724,8 +717,7 @@ std::string test_drain_trigger_collisions(TestRun& run) {
 }
 
 // four hosts writing back-to-back 256-byte bursts with B after 300 to 800 ns, and a power-fail drain
-std::string test_drain_load(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_load(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.log_id = 0x10AD0001u;
   std::string result = bring_up(env, setup, 1, 0);
@@ -780,8 +772,7 @@ std::string test_drain_load(TestRun& run) {
 }
 
 // flushes waiting for B, a held FLUSH_SYNC and a record waiting for GRP_COALESCE when the drain starts
-std::string test_drain_flush_pending(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_flush_pending(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.power_fail = false;
   std::string result = bring_up(env, setup, 4, 0);
@@ -834,8 +825,7 @@ std::string test_drain_flush_pending(TestRun& run) {
 
 // AW and AR handshakes in the cycle the request rises, a two-segment write with its beats after the drain point, and
 // an AW presented one cycle later held until the release
-std::string test_drain_handshake_edge(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_handshake_edge(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.power_fail = false;
   std::string result = bring_up(env, setup, 1, 0);
@@ -887,8 +877,7 @@ std::string test_drain_handshake_edge(TestRun& run) {
 }
 
 // a memory B held past DRAIN_LIMIT, with a flush waiting behind it, then a DRAIN_LIMIT of 0
-std::string test_drain_timeout(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_timeout(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.power_fail = false;
   setup.drain_limit = 2000;
@@ -949,8 +938,7 @@ std::string test_drain_timeout(TestRun& run) {
 }
 
 // one host keeps RREADY low with its reads filling its read trackers and its writes behind them in its stream
-std::string test_drain_rready_held(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_rready_held(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.power_fail = false;
   setup.drain_limit = 3000;
@@ -1009,8 +997,7 @@ std::string test_drain_rready_held(TestRun& run) {
 }
 
 // a flush whose write failed and whose record waits for GRP_COALESCE, before and after a GRP_ERR clear
-std::string test_drain_error_after_clear(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_error_after_clear(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.power_fail = false;
   std::string result = bring_up(env, setup, 4, 0);
@@ -1070,8 +1057,7 @@ std::string test_drain_error_after_clear(TestRun& run) {
 }
 
 // a write that fails after the last flush of its group
-std::string test_drain_error_open_epoch(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_error_open_epoch(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.power_fail = false;
   std::string result = bring_up(env, setup, 4, 0);
@@ -1111,8 +1097,7 @@ std::string test_drain_error_open_epoch(TestRun& run) {
 }
 
 // the filtered warning rising at each cycle offset around an accepted or refused RELEASE
-std::string test_drain_release_race(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_release_race(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.log = false;
   setup.filter = 4;
@@ -1161,8 +1146,7 @@ std::string test_drain_release_race(TestRun& run) {
 }
 
 // a link-down of one host in mid-burst during the quiesce, with another host's plain writes in flight
-std::string test_drain_link_down(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_link_down(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.power_fail = false;
   std::string result = bring_up(env, setup, 6, 0);
@@ -1220,8 +1204,7 @@ std::string test_drain_link_down(TestRun& run) {
 }
 
 // log B with SLVERR, then a clean log
-std::string test_drain_log_slverr(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_log_slverr(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.power_fail = false;
   std::string result = bring_up(env, setup, 0);
@@ -1262,8 +1245,7 @@ std::string test_drain_log_slverr(TestRun& run) {
 }
 
 // log B held past LOG_LIMIT and taken late, then a log AW held past LOG_LIMIT that a later drain waits for
-std::string test_drain_log_timeout(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_log_timeout(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.power_fail = false;
   setup.log_limit = 400;
@@ -1332,8 +1314,7 @@ std::string test_drain_log_timeout(TestRun& run) {
 }
 
 // random host traffic and flushes around a drain, then service resumes with every bridge check on
-std::string test_drain_release_traffic(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_release_traffic(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.power_fail = false;
   std::string result = bring_up(env, setup, 6, 0);
@@ -1387,8 +1368,7 @@ std::string test_drain_release_traffic(TestRun& run) {
 }
 
 // global reset in the middle of a drain, and accesses in the first cycle after it
-std::string test_drain_reset(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_reset(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.power_fail = false;
   setup.log_id = 0x0B007A00u;
@@ -1447,8 +1427,7 @@ std::string test_drain_reset(TestRun& run) {
 }
 
 // random traffic, errors and warning pulses at random cycles, each drain checked as it ends
-std::string test_drain_random(TestRun& run) {
-  Env env(run.seed, run.argc, run.argv);
+std::string test_drain_random(TestRun& run, Env& env) {
   DrainSetup setup;
   setup.filter = 12;
   std::string result = bring_up(env, setup, 6, 0);
@@ -1554,31 +1533,41 @@ std::string test_drain_random(TestRun& run) {
   return finish(env);
 }
 
+// A check of the harness, the scoreboard or the model that failed first is reported ahead of what the test saw
+// next, because the helpers stop running once one has failed.
+template <std::string (*Body)(TestRun&, Env&)>
+std::string with_env(TestRun& run) {
+  Env env(run.seed, run.argc, run.argv);
+  const std::string result = Body(run, env);
+  if (!result.empty() && !env.error().empty()) return env.error();
+  return result;
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& drain_tests() {
   static const std::vector<TestEntry> tests = {
-      {"drain_idle", test_drain_idle},
-      {"drain_log_disabled", test_drain_log_disabled},
-      {"drain_log_ids", test_drain_log_ids},
-      {"drain_glitch", test_drain_glitch},
-      {"drain_pf_disabled", test_drain_pf_disabled},
-      {"drain_registers", test_drain_registers},
-      {"drain_trigger_collisions", test_drain_trigger_collisions},
-      {"drain_load", test_drain_load},
-      {"drain_flush_pending", test_drain_flush_pending},
-      {"drain_handshake_edge", test_drain_handshake_edge},
-      {"drain_timeout", test_drain_timeout},
-      {"drain_rready_held", test_drain_rready_held},
-      {"drain_error_after_clear", test_drain_error_after_clear},
-      {"drain_error_open_epoch", test_drain_error_open_epoch},
-      {"drain_release_race", test_drain_release_race},
-      {"drain_link_down", test_drain_link_down},
-      {"drain_log_slverr", test_drain_log_slverr},
-      {"drain_log_timeout", test_drain_log_timeout},
-      {"drain_release_traffic", test_drain_release_traffic},
-      {"drain_reset", test_drain_reset},
-      {"drain_random", test_drain_random},
+      {"drain_idle", with_env<test_drain_idle>},
+      {"drain_log_disabled", with_env<test_drain_log_disabled>},
+      {"drain_log_ids", with_env<test_drain_log_ids>},
+      {"drain_glitch", with_env<test_drain_glitch>},
+      {"drain_pf_disabled", with_env<test_drain_pf_disabled>},
+      {"drain_registers", with_env<test_drain_registers>},
+      {"drain_trigger_collisions", with_env<test_drain_trigger_collisions>},
+      {"drain_load", with_env<test_drain_load>},
+      {"drain_flush_pending", with_env<test_drain_flush_pending>},
+      {"drain_handshake_edge", with_env<test_drain_handshake_edge>},
+      {"drain_timeout", with_env<test_drain_timeout>},
+      {"drain_rready_held", with_env<test_drain_rready_held>},
+      {"drain_error_after_clear", with_env<test_drain_error_after_clear>},
+      {"drain_error_open_epoch", with_env<test_drain_error_open_epoch>},
+      {"drain_release_race", with_env<test_drain_release_race>},
+      {"drain_link_down", with_env<test_drain_link_down>},
+      {"drain_log_slverr", with_env<test_drain_log_slverr>},
+      {"drain_log_timeout", with_env<test_drain_log_timeout>},
+      {"drain_release_traffic", with_env<test_drain_release_traffic>},
+      {"drain_reset", with_env<test_drain_reset>},
+      {"drain_random", with_env<test_drain_random>},
   };
   return tests;
 }
