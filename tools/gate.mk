@@ -67,14 +67,15 @@ gate-reset:
 	echo "$$line" > $(GATE_RESULTS)/reset.txt; echo "$$line"; \
 	case $$line in PASS*) ;; *) exit 1 ;; esac
 
-# the c++ harness around the netlist, which keeps the ports of gdv_top, with the drain sequencer as rtl beside it
+# the c++ harness around the netlist, which keeps the ports of gdv_top, with the drain sequencer as rtl beside it.
+# The netlist comes first, so that its modules stand where a common unit has the same name.
 gate-test:
 	@mkdir -p $(GATE_HARNESS) $(GATE_RESULTS)
 	@echo "FAIL gate_$(GATE_TEST): did not finish" > $(GATE_RESULTS)/test.txt
 	@echo "gate: building the harness, log in $(GATE_OUT)/harness/build.log"
 	@start=$$(date +%s); \
 	{ $(GATE_VERILATE) --cc --exe -j $(GATE_JOBS) --x-initial unique --x-assign unique -Wno-fatal \
-	    $(GATE_CELLS) $(GATE_MACROS) $(GATE_NETLIST_USED) rtl/gdv_pkg.sv -F rtl/drain.f dv/tb/gdv_tb_top.sv \
+	    $(GATE_CELLS) $(GATE_MACROS) $(GATE_NETLIST_USED) -F rtl/common.f -F rtl/drain.f dv/tb/gdv_tb_top.sv \
 	    --top-module gdv_tb_top -CFLAGS "-std=c++17 -O1 $(TB_DEFINES) -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model" \
 	    -Mdir $(GATE_HARNESS) -o Vgdv_tb_top $(abspath $(TB_SOURCES) $(MODEL_SOURCES)) \
 	  && $(MAKE) -C $(GATE_HARNESS) -f Vgdv_tb_top.mk -j $(GATE_JOBS) OPT_FAST=-O1 OPT_SLOW=-O0 Vgdv_tb_top; \
