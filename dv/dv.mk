@@ -42,6 +42,7 @@ $(TOP_BIN): $(TOP_OBJ)/Vgdv_tb_top.mk $(TB_SOURCES) $(MODEL_SOURCES) $(TB_HEADER
 	$(MAKE) -C $(TOP_OBJ) -f Vgdv_tb_top.mk -j $(TOP_JOBS) OPT_FAST=-O1 OPT_SLOW=-O0 Vgdv_tb_top
 
 top-test: $(TOP_BIN)
+	$(if $(RESULTS),@mkdir -p $(RESULTS))
 	python3 dv/tb/run_tests.py --binary $(TOP_BIN) --cases dv/tests/cases/regression.list \
 	  --known dv/tests/known_issues.txt --jobs $(TOP_JOBS) --log-dir $(TOP_BUILD)/logs \
 	  $(if $(RESULTS),--results $(RESULTS)/top.txt)
