@@ -123,3 +123,60 @@ plan added the cases marked R2. Each case that held is listed with the fix taken
      - Every operation of the host held in the bridge is marked stale at the link fall. Stale flushes complete
        silently and stale register operations have no effect.
      - ``link_stale_ops``, ``link_down_each``
+
+Drain sequencer
+---------------
+
+The plan of the power-loss drain sequencer, with the bridge's quiesce and status ports, was reviewed the same way
+from the requirements, the bridge specification and that plan. Each case is fixed in the drain sequencer
+specification and the bridge specification as they now stand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - A persistent write gets SLVERR, the host clears GRP_ERR, and a later flush completes with error while its
+       record waits for the coalescing timer. The drain is acknowledged and the log shows the flush completed with
+       GRP_ERR clear and ok high, so the lost write reads as durable. An error on a write after the last flush sits
+       only in the open epoch's error bit and is never logged.
+     - high
+     - The status port and the log carry, per group, the status of the last completed flush and an error-pending bit
+       (GRP_ERR or the error bit of any epoch that no completed flush covers, the open one included). ``drain_ok``
+       needs no error pending.
+     - ``drain_error_after_clear``, ``drain_error_open_epoch``
+   * - D2
+     - A host keeps RREADY low. Its read trackers stay in use, its next read waits at the ordering point, and its later
+       posted writes wait behind it in its stream, so the quiesce times out and those writes are lost, while the log
+       shows the host with no trackers in use.
+     - medium
+     - Left as it is, because a PCIe requester must accept its own completions and a dead link takes the link-down
+       path. The status port and the log carry a busy bit per host, and the specification states the case.
+     - ``drain_rready_held``
+   * - D3
+     - RELEASE is accepted while the warning is still inside the filter. The filter passes in the next cycle, before
+       the sequencer is idle, and a trigger outside idle was to be ignored, so no drain ever starts and the hosts
+       resume as power fails.
+     - high
+     - The trigger is the level of the filtered warning with PF_EN, sampled in IDLE, so a drain starts in the first
+       IDLE cycle. START outside IDLE gets PSLVERR.
+     - ``drain_release_race``, ``drain_trigger_collisions``; sequencer checker
+   * - D4
+     - One boot ends with a planned drain and a clean log. In the next the supply collapses into a reset and no log is
+       written. In the one after, software reads the first boot's log, valid and with drain count 1 because the count
+       restarts at reset, and reports the second boot's flushes as durable.
+     - high
+     - Firmware writes a new DRAIN_LOG_ID at every boot before it sets PF_EN, and the log carries it.
+     - ``drain_log_ids``, ``drain_reset``
+   * - D5
+     - The clean-drain promise counted non-persistent writes and writes dropped at a link-down during the quiesce, and
+       link-down let AW handshakes complete with SLVERR during the quiesce.
+     - medium
+     - The promise covers persistent writes with an OKAY memory B. A quiesce refuses AW and AR on every host whatever
+       its link state, while beats and responses of earlier transfers go on.
+     - ``drain_link_down``, ``drain_handshake_edge``, ``drain_load``; bridge checker
