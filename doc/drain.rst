@@ -143,7 +143,8 @@ warning with PF_EN set that arrives later, before DONE, adds the power-fail caus
 known at the end of GATHER, and DRAIN_STATE shows the causes known so far.
 
 Because the trigger is a level sampled in IDLE, a warning that passes the filter while a drain is running, or between
-a RELEASE and IDLE, starts a new drain in the first IDLE cycle.
+a RELEASE and IDLE, starts a new drain in the first IDLE cycle. For the same reason a write that sets PF_EN while the
+filtered warning is high starts a drain in the next cycle, although PF_IGNORED was set when the warning rose.
 
 Quiesce
 ~~~~~~~
@@ -158,14 +159,20 @@ Gather
 ~~~~~~
 
 GATHER starts in the cycle after QUIESCE ends. It presents the 16 entries in order, entry i being host i/4 and group
-i%4, one per cycle, and takes each entry three cycles later, so it lasts 19 cycles. After a timeout the bridge may
-still be changing, and each entry is then the state at the time it was read.
+i%4, one per cycle, and takes each entry three cycles later, so it lasts 19 cycles. The status index has no meaning
+in the other cycles. QUIESCE ends in t0 at the earliest, so GATHER presents its first entry no earlier than t0+1, the
+drain point, and a write accepted in cycle t0 is seen in the log as busy or as trackers in use even with a DRAIN_LIMIT
+of 0. After a timeout the bridge may still be changing, and each entry is then the state at the time it was read.
+In the reduced build with two hosts and two groups, GATHER lasts 7 cycles and the log keeps the positions of the
+full build, with the missing hosts and groups reading 0.
 
 Log
 ~~~
 
-If logging was enabled at the trigger, LOG starts in the cycle after GATHER ends. ``log_awvalid`` and ``log_wvalid``
-rise in its first cycle and the two beats follow on W, as one INCR burst:
+If logging was enabled at the trigger, LOG starts in the cycle after GATHER ends. The burst is offered in the first
+LOG cycle, with ``log_awvalid`` and ``log_wvalid`` rising together, unless an earlier burst still waits for its AW or
+W handshake, or an earlier burst with the same AWID still waits for its B. It is then offered in the cycle after the
+last of these ends. The two beats follow on W as one INCR burst:
 
 .. list-table::
    :header-rows: 1
@@ -184,12 +191,14 @@ rise in its first cycle and the two beats follow on W, as one INCR burst:
    * - ``wstrb``
      - All ones on both beats, ``wlast`` on the second
 
-The write completes with a B whose BID equals the AWID. OKAY completes the log. SLVERR or DECERR, or any other
-response, sets DRAIN_STATUS.LOG_ERR. If no such B has arrived in the LOG_LIMIT cycles counted from the first LOG cycle,
-DRAIN_STATUS.LOG_TIMEOUT is set. LOG ends in the cycle the B arrives or at that expiry. A B that arrives later, or one
-whose BID does not match, is taken and dropped. The AW and W transfers of a burst are never withdrawn once offered, so
-after a timeout they may still complete in DONE or later. A later drain's LOG waits until the AW and W of the earlier
-burst have been accepted before it offers its own.
+The write completes with the first B whose BID equals the AWID after the burst's AW and last W have been accepted.
+OKAY completes the log. SLVERR or DECERR, or any other response, sets DRAIN_STATUS.LOG_ERR. If no such B has arrived
+in the LOG_LIMIT cycles counted from the first LOG cycle, DRAIN_STATUS.LOG_TIMEOUT is set. The waits for an earlier
+burst count in LOG_LIMIT, and a burst that has not been offered when LOG_LIMIT runs out is never offered. LOG ends in
+the cycle the B arrives or at that expiry. A B that arrives later, or any other B, is taken and dropped. The AW and W
+transfers of a burst are never withdrawn once offered, and the beats keep their data, so after a timeout they may
+still complete in DONE or later. The sequencer keeps one bit per AWID for a burst whose B is still owed, so that a B
+held for 16 drains is never taken as a later drain's.
 
 If logging was disabled at the trigger, no burst is written and DONE follows GATHER.
 
@@ -209,20 +218,21 @@ Measured times
 ~~~~~~~~~~~~~~
 
 The acknowledge time and the quiesce time are defined in `Quiesce`_ and held in DRAIN_ACK_TIME and the log. The done
-time, held in DRAIN_DONE_TIME, is the number of cycles from t0 to the first DONE cycle. DRAIN_ACK_TIME is written when
-QUIESCE ends and DRAIN_DONE_TIME when DONE starts. Every time fits in 32 bits, because DRAIN_LIMIT and LOG_LIMIT are 24
-bits.
+time, held in DRAIN_DONE_TIME, is the number of cycles from t0 to the first DONE cycle. DRAIN_COUNT shows the new
+count from t0, DRAIN_ACK_TIME its new value from the first GATHER cycle and DRAIN_DONE_TIME from the first DONE cycle.
+Every time fits in 32 bits, because DRAIN_LIMIT and LOG_LIMIT are 24 bits.
 
 Power-fail warning
 ------------------
 
-``pwr_fail_n`` passes a two-stage synchronizer. A level that ``pwr_fail_n`` holds at N consecutive rising edges of
-``clk`` appears as a synchronized warning of exactly N cycles, two cycles later. The filter counts consecutive cycles of
+``pwr_fail_n`` passes a two-stage synchronizer. A low level that ``pwr_fail_n`` holds at the rising edges that end
+cycles n to n+N-1 is the synchronized warning in cycles n+2 to n+N+1. The filter counts consecutive cycles of
 synchronized warning. The filtered warning rises in the cycle after the synchronized warning has been high for F
 consecutive cycles, where F is DRAIN_FILTER (a value of 0 acts as 1), and falls in the cycle after the synchronized
-warning falls. A synchronized warning that ends after fewer than F cycles is a glitch: DRAIN_GLITCH_COUNT counts it,
-saturating at 0xFFFF, and DRAIN_STATUS.GLITCH is set. A filtered warning that rises while PF_EN is clear sets
-DRAIN_STATUS.PF_IGNORED and starts no drain.
+warning falls. Once high, it stays high until then, whatever is written to DRAIN_FILTER. A glitch is a synchronized
+warning that falls while the filtered warning is low. DRAIN_GLITCH_COUNT counts it, saturating at 0xFFFF, and
+DRAIN_STATUS.GLITCH is set. A filtered warning that rises while PF_EN is clear sets DRAIN_STATUS.PF_IGNORED, in any
+state, and starts no drain.
 
 Registers
 ---------
@@ -333,8 +343,12 @@ A DRAIN_CMD write with both bits set gets PSLVERR and has no effect, and one wit
 gets PSLVERR unless the state is IDLE. RELEASE gets PSLVERR unless the state is DONE and the filtered warning is low or
 PF_EN is clear.
 
-``drain_irq`` is high in the cycle after a DRAIN_STATUS bit and its enable are both set, and low in the cycle after
-none is.
+An event sets its DRAIN_STATUS bit at the end of the cycle in which it occurs, so the bit reads 1 from the next
+cycle. TIMEOUT occurs in the cycle in which QUIESCE ends, LOG_ERR in the cycle of the B, LOG_TIMEOUT at the expiry,
+DONE in the first DONE cycle, GLITCH in the first cycle in which the synchronized warning is low again, and
+PF_IGNORED in the first cycle of the filtered warning. ``drain_irq`` is high in the cycle after a DRAIN_STATUS bit and
+its enable are both set, and low in the cycle after none is. DRAIN_STATE.clean is 0 from the trigger until QUIESCE
+ends.
 
 Drain log
 ---------
@@ -364,9 +378,9 @@ the values are those read in GATHER.
    * - 6
      - [15:0] ``last_error`` of each host and group, [31:16] ``error_pending`` of each host and group
    * - 7
-     - Write trackers in use, byte h for host h
+     - Write trackers in use, byte h for host h, as read in entry h*4+3
    * - 8
-     - [3:0] ``busy`` of each host
+     - [3:0] ``busy`` of each host, as read in entry h*4+3
    * - 9 to 15
      - 0
 

@@ -1141,8 +1141,8 @@ performed, and every flush that has been given a sequence number has completed. 
 * every flush ring is empty.
 
 Reads in flight, read data waiting for a host, held reads, records and MSI-X messages waiting for the outbound port,
-coalescing timers and firmware traffic never hold the acknowledge back. A host that keeps RREADY low, or a host whose
-link is down, therefore cannot stall a quiesce, except as described below for a read waiting in its stream.
+coalescing timers and firmware traffic never hold the acknowledge back. A host that keeps RREADY low therefore cannot
+stall a quiesce, except as described below for a read waiting in its stream.
 
 The acknowledge is a register. It is high in cycle c only if the request was high in cycles c-2 and c-1 and the
 bridge was quiescent at the end of cycle c-2 or later, so it is never high in cycle t+1 and it is never high while a
@@ -1154,7 +1154,10 @@ accepted again from cycle u+1. A request that falls before it was acknowledged s
 A link-down during a quiesce is handled as usual: a write whose last W beat was not accepted is dropped, sets its
 epoch's error bit and GRP_ERR and retires without a B, and the beats and responses of transfers accepted before go on
 with SLVERR. The only difference is that no AW or AR handshake completes, on a link that is down or on one that comes
-up during the quiesce, until the request falls.
+up during the quiesce, until the request falls. The host's write path is empty only once the remaining W beats of a
+dropped write have been taken, so a controller that stops sending W after its link falls holds the quiesce until the
+sequencer's limit runs out. A read accepted before the fall still holds its read tracker until its SLVERR beats are
+taken on R, so a read waiting for a tracker can hold the stream in the same way.
 
 A host's requests are performed in stream order, so a read waiting for a read tracker, a held-read slot or a register
 queue entry holds back that host's later writes. A read tracker is freed only when its data has gone to the host, so a
