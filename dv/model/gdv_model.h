@@ -308,12 +308,10 @@ struct DrainRegs {
   bool done = false;
   bool ok = false;
   bool irq = false;
-  bool irq_early = false;
   bool sync_first = false;
   bool synced = false;
   bool filtered = false;
   uint32_t run = 0;
-  bool passed = false;
   bool cause_power = false;
   bool cause_start = false;
   bool clean = false;
@@ -347,15 +345,17 @@ struct Drain {
   std::array<uint64_t, kHosts> streams{};
 };
 
-// the log burst of one drain, offered until its AW and both W beats are accepted
+// the log burst of one drain
 struct DrainBurst {
   uint64_t drain = 0;
-  uint64_t offered = 0;
+  uint64_t log_start = 0;
+  uint32_t log_limit = 0;
   uint64_t addr = 0;
   uint32_t id = 0;
   uint64_t aw_cycle = kNever;
   int beats = 0;
   uint64_t w_cycle = kNever;
+  uint64_t b_cycle = kNever;
   std::array<uint8_t, 128> data{};
 };
 
@@ -519,10 +519,13 @@ class ReferenceModel : public Observer {
   void drain_advance(uint64_t cycle);
   void drain_step(uint64_t cycle);
   void drain_trigger(uint64_t cycle, bool power, bool start, DrainRegs& next);
+  void enter_done(Drain& drain, uint64_t cycle, DrainRegs& next);
+  uint64_t burst_offer(size_t index, uint64_t now) const;
+  bool burst_withdrawn(size_t index, uint64_t now) const;
   void drain_apb_access(const ApbEvent& ev, bool trigger, DrainRegs& next, bool& start, bool& releasing,
                         uint32_t& cleared);
   uint32_t drain_register(const DrainRegs& regs, uint16_t addr, bool ack) const;
-  void check_drain_read(const ApbEvent& ev, const DrainRegs& next);
+  void check_drain_read(const ApbEvent& ev);
   void check_drain_level(uint64_t cycle, int signal, const char* name, bool seen, bool expected);
   void check_refused(const AddrEvent& ev, const char* channel);
   uint64_t segment_drop(const Segment& segment) const;
@@ -603,7 +606,6 @@ class ReferenceModel : public Observer {
   bool seen_irq_ = false;
   std::vector<Drain> drains_;
   std::vector<DrainBurst> bursts_;
-  size_t burst_w_ = 0;
 
   // quiesce as the bridge sees it: first cycle of the request and of its fall, first cycle of the acknowledge
   bool request_high_ = false;

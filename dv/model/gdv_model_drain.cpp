@@ -60,7 +60,6 @@ void ReferenceModel::drain_reset(uint64_t cycle, bool asserted) {
   drain_apb_queue_.clear();
   log_b_queue_.clear();
   bursts_.clear();
-  burst_w_ = 0;
   ack_history_.fill(false);
   request_history_.fill(false);
   request_high_ = false;
@@ -134,7 +133,7 @@ void ReferenceModel::drain_step(uint64_t cycle) {
   check_drain_level(cycle, 0, "drain_bridge_quiesce_req", request, now.request);
   check_drain_level(cycle, 1, "drain_done", seen_done_, now.done);
   check_drain_level(cycle, 2, "drain_ok", seen_ok_, now.ok);
-  check_drain_level(cycle, 3, "drain_irq", seen_irq_, seen_irq_ == now.irq_early ? now.irq_early : now.irq);
+  check_drain_level(cycle, 3, "drain_irq", seen_irq_, now.irq);
 
   DrainRegs next = now;
   uint32_t sets = 0;
@@ -145,12 +144,11 @@ void ReferenceModel::drain_step(uint64_t cycle) {
   next.sync_first = power_low_;
   next.synced = now.sync_first;
   next.run = now.synced ? std::min<uint32_t>(now.run + 1, 0x20000) : 0;
-  next.filtered = now.synced && next.run >= length;
-  if (!now.synced && drain_prev_.synced && !now.passed) {
+  next.filtered = now.synced && (now.filtered || next.run >= length);
+  if (!now.synced && drain_prev_.synced && !now.filtered) {
     next.glitches = static_cast<uint16_t>(std::min<uint32_t>(now.glitches + 1u, 0xFFFF));
     sets |= GDV_DRAIN_STATUS_GLITCH;
   }
-  next.passed = now.synced && (now.passed || next.filtered);
   if (now.filtered && !drain_prev_.filtered && !enabled) sets |= GDV_DRAIN_STATUS_PF_IGNORED;
 
   // firmware access of this cycle
@@ -209,7 +207,8 @@ void ReferenceModel::drain_step(uint64_t cycle) {
       if (drain->log_enable) {
         DrainBurst burst;
         burst.drain = drains_.size() - 1;
-        burst.offered = cycle + 1;
+        burst.log_start = cycle + 1;
+        burst.log_limit = drain->log_limit;
         burst.addr = drain->log_addr;
         burst.id = drain->count & 0xF;
         drain->burst = static_cast<int>(bursts_.size());
@@ -217,18 +216,14 @@ void ReferenceModel::drain_step(uint64_t cycle) {
         bursts_.push_back(burst);
         next.state = log;
       } else {
-        drain->done_start = cycle + 1;
-        drain->ok = predict_ok(*drain);
-        next.state = done;
-        next.done = true;
-        next.ok = drain->ok == 1;
+        enter_done(*drain, cycle, next);
       }
       break;
     case log: {
       if (adds_cause) next.cause_power = true;
       const uint64_t elapsed = cycle - drain->log_start;
       const DrainBurst& burst = bursts_[drain->burst];
-      if (response && response->id == burst.id && elapsed < drain->log_limit) {
+      if (response && burst.b_cycle == cycle && elapsed < drain->log_limit) {
         drain->log_okay = response->resp == Resp::okay;
         if (!drain->log_okay) sets |= GDV_DRAIN_STATUS_LOG_ERR;
       } else if (elapsed >= drain->log_limit) {
@@ -236,18 +231,11 @@ void ReferenceModel::drain_step(uint64_t cycle) {
       } else {
         break;
       }
-      drain->done_start = cycle + 1;
-      drain->ok = predict_ok(*drain);
-      next.state = done;
-      next.done = true;
-      next.ok = drain->ok == 1;
+      enter_done(*drain, cycle, next);
       break;
     }
     case done:
-      if (cycle == drain->done_start) {
-        sets |= GDV_DRAIN_STATUS_DONE;
-        next.done_time = static_cast<uint32_t>(cycle - drain->t0);
-      }
+      if (cycle == drain->done_start) sets |= GDV_DRAIN_STATUS_DONE;
       if (releasing) {
         next.state = release;
         next.request = false;
@@ -266,8 +254,7 @@ void ReferenceModel::drain_step(uint64_t cycle) {
   // status and interrupt, where a set in the cycle of a write of 1 wins
   next.status = ((now.status & ~cleared) | sets) & kStatusMask;
   next.irq = (now.status & now.irq_enable & kStatusMask) != 0;
-  next.irq_early = ((now.status | sets) & now.irq_enable & kStatusMask) != 0;
-  if (reading) check_drain_read(read, next);
+  if (reading) check_drain_read(read);
 
   drain_prev_ = now;
   drain_regs_ = next;
@@ -275,6 +262,15 @@ void ReferenceModel::drain_step(uint64_t cycle) {
   ack_history_[0] = ack;
   request_history_[1] = request_history_[0];
   request_history_[0] = request;
+}
+
+void ReferenceModel::enter_done(Drain& drain, uint64_t cycle, DrainRegs& next) {
+  drain.done_start = cycle + 1;
+  drain.ok = predict_ok(drain);
+  next.state = done;
+  next.done = true;
+  next.ok = drain.ok == 1;
+  next.done_time = static_cast<uint32_t>(drain.done_start - drain.t0);
 }
 
 void ReferenceModel::drain_trigger(uint64_t cycle, bool power, bool start, DrainRegs& next) {
@@ -302,16 +298,12 @@ void ReferenceModel::drain_trigger(uint64_t cycle, bool power, bool start, Drain
 
 // firmware port
 
-// the data may be taken in either access cycle, and the acknowledge bit may lag its input by one more. A status
-// bit, a glitch count or a measured time is set or written in a named cycle, and is allowed from that cycle or
-// the next one.
-void ReferenceModel::check_drain_read(const ApbEvent& ev, const DrainRegs& next) {
-  const bool written = ev.addr == GDV_DRAIN_REG_STATUS || ev.addr == GDV_DRAIN_REG_ACK_TIME ||
-                       ev.addr == GDV_DRAIN_REG_DONE_TIME || ev.addr == GDV_DRAIN_REG_GLITCH_COUNT;
-  const DrainRegs* snapshots[3] = {&drain_prev_, &drain_regs_, &next};
-  const bool acks[3][2] = {{ack_history_[0], ack_history_[1]}, {seen_ack_, ack_history_[0]}, {seen_ack_, seen_ack_}};
+// the data may be taken in either access cycle, and the acknowledge bit may lag its input by one more
+void ReferenceModel::check_drain_read(const ApbEvent& ev) {
+  const DrainRegs* snapshots[2] = {&drain_prev_, &drain_regs_};
+  const bool acks[2][2] = {{ack_history_[0], ack_history_[1]}, {seen_ack_, ack_history_[0]}};
   std::string expected;
-  for (int which = 0; which < (written ? 3 : 2); ++which) {
+  for (int which = 0; which < 2; ++which) {
     for (bool ack : acks[which]) {
       const uint32_t value = drain_register(*snapshots[which], ev.addr, ack);
       if (value == ev.rdata) return;
@@ -509,22 +501,46 @@ void ReferenceModel::on_drain_irq(const LevelEvent& ev) {
   seen_irq_ = ev.level;
 }
 
+// A burst is offered in its first LOG cycle, or in the cycle after the last earlier burst's AW or W handshake and
+// the B of an earlier burst with its AWID, from what was seen before now. kNever while it is still held back.
+uint64_t ReferenceModel::burst_offer(size_t index, uint64_t now) const {
+  const DrainBurst& burst = bursts_[index];
+  uint64_t offer = burst.log_start;
+  for (size_t earlier = 0; earlier < index; ++earlier) {
+    if (burst_withdrawn(earlier, now)) continue;
+    const DrainBurst& other = bursts_[earlier];
+    uint64_t ends[3] = {other.aw_cycle, other.w_cycle, other.id == burst.id ? other.b_cycle : 0};
+    for (uint64_t end : ends) {
+      if (end == kNever || end >= now) return kNever;
+      offer = std::max(offer, end + 1);
+    }
+  }
+  return offer;
+}
+
+// a burst still held back when its LOG_LIMIT runs out is never offered
+bool ReferenceModel::burst_withdrawn(size_t index, uint64_t now) const {
+  const DrainBurst& burst = bursts_[index];
+  const uint64_t expiry = burst.log_start + burst.log_limit;
+  if (burst.aw_cycle != kNever || burst.beats > 0 || now <= expiry) return false;
+  const uint64_t offer = burst_offer(index, expiry + 1);
+  return offer == kNever || offer > expiry;
+}
+
 void ReferenceModel::on_log_aw(const AddrEvent& ev) {
   advance(ev.cycle);
   const std::string context = "log AW id " + hex(ev.id) + " addr " + hex(ev.addr) + " len " + std::to_string(ev.len);
   size_t index = 0;
-  while (index < bursts_.size() && bursts_[index].aw_cycle != kNever) ++index;
+  while (index < bursts_.size() && (bursts_[index].aw_cycle != kNever || burst_withdrawn(index, ev.cycle))) ++index;
   if (index == bursts_.size()) {
     fail(ev.cycle, context + ": no log burst is offered");
     return;
   }
   DrainBurst& burst = bursts_[index];
-  if (ev.cycle < burst.offered) fail(ev.cycle, context + ": accepted before LOG began at " + std::to_string(burst.offered));
-  if (index > 0) {
-    const DrainBurst& earlier = bursts_[index - 1];
-    if (earlier.aw_cycle >= ev.cycle || earlier.w_cycle >= ev.cycle) {
-      fail(ev.cycle, context + ": offered before the earlier log burst's AW and W were accepted");
-    }
+  const uint64_t offer = burst_offer(index, ev.cycle);
+  if (offer == kNever || offer > ev.cycle) {
+    fail(ev.cycle, context + ": accepted before the burst of drain " + std::to_string(burst.drain + 1) +
+                       " was offered (LOG from " + std::to_string(burst.log_start) + ")");
   }
   if (ev.id != burst.id || ev.addr != burst.addr || ev.len != 1 || ev.size != 6 || ev.burst != 1 || ev.user != 1) {
     fail(ev.cycle, context + " size " + std::to_string(ev.size) + " burst " + std::to_string(ev.burst) + " user " +
@@ -536,20 +552,18 @@ void ReferenceModel::on_log_aw(const AddrEvent& ev) {
 
 void ReferenceModel::on_log_w(const MemWEvent& ev) {
   advance(ev.cycle);
-  while (burst_w_ < bursts_.size() && bursts_[burst_w_].beats == 2) ++burst_w_;
-  if (burst_w_ == bursts_.size()) {
+  size_t index = 0;
+  while (index < bursts_.size() && (bursts_[index].beats == 2 || burst_withdrawn(index, ev.cycle))) ++index;
+  if (index == bursts_.size()) {
     fail(ev.cycle, "log W beat with no log burst offered");
     return;
   }
-  DrainBurst& burst = bursts_[burst_w_];
+  DrainBurst& burst = bursts_[index];
   const int beat = burst.beats++;
   const std::string context = "log W beat " + std::to_string(beat) + " of drain " + std::to_string(burst.drain + 1);
-  if (ev.cycle < burst.offered) fail(ev.cycle, context + ": accepted before LOG began at " + std::to_string(burst.offered));
-  if (burst_w_ > 0) {
-    const DrainBurst& earlier = bursts_[burst_w_ - 1];
-    if (earlier.aw_cycle >= ev.cycle || earlier.w_cycle >= ev.cycle) {
-      fail(ev.cycle, context + ": offered before the earlier log burst's AW and W were accepted");
-    }
+  const uint64_t offer = burst_offer(index, ev.cycle);
+  if (offer == kNever || offer > ev.cycle) {
+    fail(ev.cycle, context + ": accepted before the burst was offered (LOG from " + std::to_string(burst.log_start) + ")");
   }
   if (ev.strb != ~uint64_t{0} || ev.last != (beat == 1)) {
     fail(ev.cycle, context + ": strobes " + hex(ev.strb) + " WLAST " + std::to_string(ev.last) +
@@ -562,11 +576,21 @@ void ReferenceModel::on_log_w(const MemWEvent& ev) {
   }
 }
 
+// the first B with a burst's AWID after its AW and last W belongs to it
 void ReferenceModel::on_log_b(const BEvent& ev) {
   advance(ev.cycle);
-  bool known = false;
-  for (const DrainBurst& burst : bursts_) known |= burst.id == ev.id && burst.aw_cycle < ev.cycle && burst.w_cycle < ev.cycle;
-  if (!known) fail(ev.cycle, "log B id " + hex(ev.id) + " for no log burst that was written");
+  DrainBurst* owner = nullptr;
+  for (DrainBurst& burst : bursts_) {
+    if (burst.id == ev.id && burst.b_cycle == kNever && burst.aw_cycle < ev.cycle && burst.w_cycle < ev.cycle) {
+      owner = &burst;
+      break;
+    }
+  }
+  if (!owner) {
+    fail(ev.cycle, "log B id " + hex(ev.id) + " for no log burst that was written");
+  } else {
+    owner->b_cycle = ev.cycle;
+  }
   log_b_queue_.push_back(ev);
 }
 
@@ -616,8 +640,10 @@ void ReferenceModel::quiescence(uint64_t point, uint64_t& lo, uint64_t& hi, std:
     }
     const uint64_t fall = fall_after(host, req.ev.cycle);
     if (req.write) {
+      // a dropped write leaves the write path only once its remaining W beats have been taken
       if (fall != kNever && (!req.complete || req.last_w_cycle >= fall)) {
-        later(fall, fall, where(host, req) + " until its drop at the link-down");
+        const uint64_t end = req.complete ? req.last_w_cycle : kNever;
+        later(end, end, where(host, req) + " dropped at the link-down, until its last W beat");
         continue;
       }
       if (!req.complete) {
@@ -625,10 +651,6 @@ void ReferenceModel::quiescence(uint64_t point, uint64_t& lo, uint64_t& hi, std:
         continue;
       }
       later(req.last_w_cycle, req.last_w_cycle, where(host, req) + " until its last W beat");
-      continue;
-    }
-    if (fall != kNever) {
-      later(0, fall, "");
       continue;
     }
     if (!req.resolved) {
@@ -831,6 +853,7 @@ std::string ReferenceModel::check_host_entry(const Drain& drain, int host, uint6
   // hi those that may hold one at some cycle of it. B returns in order per host.
   uint32_t lo = 0;
   uint32_t hi = 0;
+  bool holding = false;
   for (size_t index = state.write_segments.size(); index-- > 0;) {
     auto found = segments_.find(state.write_segments[index]);
     if (found == segments_.end()) continue;
@@ -841,21 +864,15 @@ std::string ReferenceModel::check_host_entry(const Drain& drain, int host, uint6
     if (finish != kNever && finish < from) break;
     ++hi;
     if (segment.aw_cycle <= from && (finish == kNever || finish > to)) ++lo;
+    holding |= finish == kNever || finish > to;
   }
   hi = std::min(hi, kHostTrackerCap);
   if (trackers < lo || trackers > hi) {
     return "trackers " + std::to_string(trackers) + ", expected " + std::to_string(lo) + " to " + std::to_string(hi);
   }
 
-  // a write still waiting for W beats has either taken its trackers or not been performed.
-  bool waiting_w = false;
-  for (const auto& entry : requests_) {
-    const Request& req = entry.second;
-    if (req.host != host || !req.write || req.ev.cycle > point || req.link_down || req.complete) continue;
-    if (!req.resolved || req.look.kind != Kind::mem || fall_after(host, req.ev.cycle) <= to) continue;
-    waiting_w = true;
-  }
-  if (waiting_w && trackers == 0 && !busy) return "no trackers and busy low with a write waiting for its W beats";
+  // a write that has not retired through the window has either taken its trackers or not been performed
+  if (holding && trackers == 0 && !busy) return "no trackers and busy low with a write not retired";
 
   // busy is low once a request at least as late as the host's last before the drain point has passed the
   // ordering point and the register queue has drained
@@ -954,10 +971,10 @@ void ReferenceModel::check_log(DrainBurst& burst) {
         fail(cycle, context + " host " + std::to_string(host) + " group " + std::to_string(group) + ": " + error);
       }
     }
-    const uint64_t from = drain.gather_start + uint64_t(host) * kGroups;
+    const uint64_t from = drain.gather_start + uint64_t(host) * kGroups + kGroups - 1;
     const uint32_t trackers = GDV_DRAIN_LOG_TRACKERS(log_word(data, GDV_DRAIN_LOG_WORD_TRACKERS), host);
-    const std::string error = check_host_entry(drain, host, from, from + kGroups - 1 + kStatusLatency, trackers,
-                                               (busy_word >> host) & 1);
+    const std::string error =
+        check_host_entry(drain, host, from, from + kStatusLatency, trackers, (busy_word >> host) & 1);
     if (!error.empty()) fail(cycle, context + " host " + std::to_string(host) + ": " + error);
   }
 }

@@ -794,6 +794,63 @@ void drain_after_error(Driver& d, uint32_t errors_word) {
   d.end();
 }
 
+// the first drain's log times out before its AW and W are taken, so the second drain's burst waits for them
+void log_behind_earlier(Driver& d, uint64_t second_aw) {
+  d.at(10);
+  d.drain_write(GDV_DRAIN_REG_LOG_LIMIT, 4);
+  d.at(12);
+  d.drain_write(GDV_DRAIN_REG_CTRL, GDV_DRAIN_CTRL_LOG_EN);
+  d.at(14);
+  d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_START);
+  d.at(15);
+  d.request(true);
+  d.at(18);
+  d.ack(true);
+
+  // LOG from 38 expires at 42 with nothing taken, DONE from 43
+  d.at(43);
+  d.done(true);
+  d.at(44);
+  d.drain_read(GDV_DRAIN_REG_STATUS, GDV_DRAIN_STATUS_LOG_TIMEOUT | GDV_DRAIN_STATUS_DONE);
+  d.at(45);
+  d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_RELEASE);
+  d.at(46);
+  d.request(false);
+  d.done(false);
+  d.at(47);
+  d.ack(false);
+  d.at(48);
+  d.drain_write(GDV_DRAIN_REG_LOG_LIMIT, 0x100000);
+  d.at(50);
+  d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_START);
+  d.at(51);
+  d.request(true);
+  d.at(54);
+  d.ack(true);
+
+  // LOG from 74; the first burst is taken at 76 and 77, so the second is offered from 78
+  const uint32_t flags = GDV_DRAIN_LOG_FLAG_CAUSE_START | GDV_DRAIN_LOG_FLAG_CLEAN | GDV_DRAIN_LOG_FLAG_PROTECTED;
+  const std::array<uint8_t, 128> first = drain_log({GDV_DRAIN_LOG_SIGNATURE, 0, 1, flags, 3, 3});
+  const std::array<uint8_t, 128> second = drain_log({GDV_DRAIN_LOG_SIGNATURE, 0, 2, flags, 3, 3});
+  for (uint64_t cycle = 76; cycle <= 83; ++cycle) {
+    d.at(cycle);
+    if (cycle == 76) d.log_aw(1, 0);
+    if (cycle == second_aw) d.log_aw(2, 0);
+    if (cycle == 76) d.log_w(first, 0);
+    if (cycle == 77) d.log_w(first, 1);
+    if (cycle == 78) d.log_w(second, 0);
+    if (cycle == 79) d.log_w(second, 1);
+    if (cycle == 80) d.log_b(1);
+    if (cycle == 82) d.log_b(2);
+    if (cycle == 83) {
+      d.done(true);
+      d.ok(true);
+    }
+  }
+  d.at(85);
+  d.end();
+}
+
 struct Case {
   const char* name;
   bool expect_mismatch;
@@ -1390,6 +1447,9 @@ std::vector<Case> cases() {
                   }});
   list.push_back({"drain log without the pending error of a lost write", true,
                   [](Driver& d) { drain_after_error(d, GDV_DRAIN_LOG_LAST_ERROR(0, 1)); }});
+  list.push_back({"log burst offered after the earlier burst's AW and W", false,
+                  [](Driver& d) { log_behind_earlier(d, 78); }});
+  list.push_back({"log AW before the earlier burst's last W", true, [](Driver& d) { log_behind_earlier(d, 77); }});
   list.push_back({"reset in the middle of a drain", false, [](Driver& d) { reset_in_drain(d, true); }});
   list.push_back({"request still high after a reset", true, [](Driver& d) { reset_in_drain(d, false); }});
 
