@@ -332,10 +332,9 @@ std::string test_drain_idle(TestRun& run, Env& env) {
            .empty())
     return result;
 
-  // interrupt: high the cycle after DONE is set, low the cycle after the clear takes effect. DONE is set in the
-  // first DONE cycle, which can mean that it reads set from that cycle or from the next, so both are taken.
-  if (env.drain.irq_rise != drain.done + 1 && env.drain.irq_rise != drain.done + 2)
-    return "drain_irq rose" + at(env.drain.irq_rise) + ", DONE set" + at(drain.done);
+  // interrupt: DONE reads 1 from the cycle after the first DONE cycle, and drain_irq follows a cycle later
+  if (env.drain.irq_rise != drain.done + 2)
+    return "drain_irq rose" + at(env.drain.irq_rise) + ", first DONE cycle" + at(drain.done);
   env.drain_write(GDV_DRAIN_REG_STATUS, GDV_DRAIN_STATUS_DONE);
   const uint64_t cleared = env.cycle() - 1;
   env.run(3);
@@ -488,23 +487,42 @@ std::string test_drain_pf_disabled(TestRun& run, Env& env) {
   std::string result = bring_up(env, setup, 0);
   if (!result.empty()) return result;
 
+  const uint64_t power = env.cycle();
   env.power_fail();
   env.run(40);
   if (env.drain.requests != 0) return "warning with PF_EN clear started a drain";
   uint32_t status = env.drain_read(GDV_DRAIN_REG_STATUS);
   if (status != GDV_DRAIN_STATUS_PF_IGNORED) return "DRAIN_STATUS reads " + hex(status) + ", expected PF_IGNORED";
-  if (!env.drain_irq()) return "drain_irq low with PF_IGNORED and its enable set";
+  if (env.drain.irq_rise != filtered_rise(power, setup.filter) + 2)
+    return "drain_irq rose" + at(env.drain.irq_rise) + ", filtered warning" + at(filtered_rise(power, setup.filter));
   uint32_t state = env.drain_read(GDV_DRAIN_REG_STATE);
   if (!(state & GDV_DRAIN_STATE_FILTERED) || !(state & GDV_DRAIN_STATE_SYNCED))
     return "DRAIN_STATE reads " + hex(state) + " under a held warning";
 
-  // START under the warning has only its own cause, and RELEASE is allowed while PF_EN is clear
+  // a longer filter written under the warning leaves the filtered warning high
+  env.drain_write(GDV_DRAIN_REG_FILTER, 1000);
+  setup.filter = 1000;
+  env.run(20);
+  if (!(env.drain_read(GDV_DRAIN_REG_STATE) & GDV_DRAIN_STATE_FILTERED))
+    return "filtered warning fell when DRAIN_FILTER was written under it";
+
+  // START under the warning has only its own cause
   if (!(result = start_drain(env)).empty()) return result;
   if (!env.wait_drain_done(5000)) return env.error();
   Drain drain = observed(env, setup);
   LogExpect expect;
   expect.id = setup.log_id;
   if (!(result = check_log(drain.log, expect)).empty()) return result;
+
+  // a warning that passes the filter in DONE with PF_EN clear sets PF_IGNORED there, and RELEASE is allowed
+  env.drain_write(GDV_DRAIN_REG_STATUS, 0x3F);
+  env.power_restore();
+  env.run(10);
+  env.power_fail();
+  env.run(setup.filter + 20);
+  status = env.drain_read(GDV_DRAIN_REG_STATUS);
+  if (status != (GDV_DRAIN_STATUS_PF_IGNORED))
+    return "DRAIN_STATUS reads " + hex(status) + " after a warning in DONE with PF_EN clear";
   if (!(result = release(env)).empty()) return result;
 
   // PF_EN set while the warning is high: a drain starts from IDLE
@@ -598,20 +616,31 @@ std::string test_drain_registers(TestRun& run, Env& env) {
   env.run(10);
   if (env.drain.requests != 0) return "a refused or empty DRAIN_CMD started a drain";
 
-  // quiesce held open by a write whose B is held
+  // a clean drain first, so that its measured time and clean bit are there to be replaced
   DrainSetup setup;
   setup.power_fail = false;
   env.drain_configure(setup);
+  std::string result = start_drain(env);
+  if (!result.empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  if (!(result = release(env)).empty()) return result;
+  const uint32_t first_ack_time = env.drain_read(GDV_DRAIN_REG_ACK_TIME);
+  if (!(env.drain_read(GDV_DRAIN_REG_STATE) & GDV_DRAIN_STATE_CLEAN)) return "clean bit not set after a clean drain";
+
+  // quiesce held open by a write whose B is held
   bool hold = true;
   env.fabric->hold_b = [&](const MemWrite&) { return hold; };
   OpPtr write = env.host_write(1, 3, window_base(1, 0) + 0x100, random_bytes(env.random, 64));
   if (!env.run_until([&] { return write->done; }, 2000)) return stuck(env, "write not answered");
-  std::string result = start_drain(env);
-  if (!result.empty()) return result;
+  if (!(result = start_drain(env)).empty()) return result;
   env.run(30);
   uint32_t state = env.drain_read(GDV_DRAIN_REG_STATE);
   if (GDV_DRAIN_STATE_STATE(state) != GDV_DRAIN_STATE_QUIESCE)
     return "DRAIN_STATE shows " + state_name(state) + " with a B held, expected QUIESCE";
+  if (state & GDV_DRAIN_STATE_CLEAN) return "DRAIN_STATE.clean set in QUIESCE";
+  if (env.drain_read(GDV_DRAIN_REG_COUNT) != 2) return "DRAIN_COUNT does not show the new drain in QUIESCE";
+  if (env.drain_read(GDV_DRAIN_REG_ACK_TIME) != first_ack_time)
+    return "DRAIN_ACK_TIME changed before the quiesce ended";
 
   const std::vector<uint8_t> configuration = {
       GDV_DRAIN_REG_CTRL,        GDV_DRAIN_REG_FILTER,      GDV_DRAIN_REG_LIMIT, GDV_DRAIN_REG_LOG_LIMIT,
@@ -933,6 +962,27 @@ std::string test_drain_timeout(TestRun& run, Env& env) {
   expect.trackers = 0;
   expect.seq[1 * 4 + 0] = 0x00010001;
   if (!(result = check_log(drain.log, expect)).empty()) return "DRAIN_LIMIT 0: " + result;
+  if (!(result = release(env)).empty()) return result;
+
+  // with a limit of 0, a write accepted in the request cycle is still seen in the log
+  const uint64_t request = apb_completion(env) + 1;
+  OpPtr edge;
+  env.on_cycle = [&] {
+    if (env.cycle() == request) edge = env.host_write(2, 4, window_base(2, 0) + 0x2000, random_bytes(env.random, 256));
+  };
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  env.on_cycle = nullptr;
+  drain = observed(env, setup);
+  if (!edge->accepted || edge->accept_cycle != request)
+    return "idle host 2 did not take an AW in the request cycle, so the case was not reached";
+  if (GDV_DRAIN_LOG_TRACKERS(drain.log[GDV_DRAIN_LOG_WORD_TRACKERS], 2) == 0 &&
+      !(drain.log[GDV_DRAIN_LOG_WORD_BUSY] & GDV_DRAIN_LOG_BUSY(2)))
+    return "log of a DRAIN_LIMIT 0 drain shows neither trackers nor busy for the write accepted in the request cycle";
+  expect.count = 3;
+  expect.trackers = -1;
+  expect.busy = -1;
+  if (!(result = check_log(drain.log, expect)).empty()) return "write in the request cycle: " + result;
   if (!(result = release(env)).empty()) return result;
   return finish(env);
 }
@@ -1282,12 +1332,28 @@ std::string test_drain_log_timeout(TestRun& run, Env& env) {
   if (!env.wait_drain_done(5000)) return env.error();
   drain = observed(env, setup);
   if (drain.ok) return "drain_ok high with the log AW never accepted";
+  if (!(result = check_timing(env, drain, setup, true, 2)).empty()) return "second drain: " + result;
   if (!(result = check_done_registers(env, drain, 2, timed_out, GDV_DRAIN_LOG_FLAG_CAUSE_START, true)).empty())
     return "second drain: " + result;
   if (!(result = release(env)).empty()) return result;
   env.drain_write(GDV_DRAIN_REG_STATUS, 0x3F);
 
-  // a third drain waits for the second burst before it offers its own
+  // a third drain waits for the second burst past its own LOG_LIMIT, so its burst is never offered
+  const uint64_t second_offer = env.drain.log_offer;
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  drain = observed(env, setup);
+  if (drain.ok) return "drain_ok high with the third log never offered";
+  if (env.drain.log_offer != second_offer)
+    return "third log offered" + at(env.drain.log_offer) + " behind a refused AW";
+  if (drain.done != drain.ack + 1 + kGatherCycles + setup.log_limit + 1)
+    return "third drain done" + at(drain.done) + ", not at the end of LOG_LIMIT";
+  if (!(result = check_done_registers(env, drain, 3, timed_out, GDV_DRAIN_LOG_FLAG_CAUSE_START, true)).empty())
+    return "third drain: " + result;
+  if (!(result = release(env)).empty()) return result;
+  env.drain_write(GDV_DRAIN_REG_STATUS, 0x3F);
+
+  // a fourth drain offers its burst in the cycle after the second burst's AW is taken
   env.drain_write(GDV_DRAIN_REG_LOG_LIMIT, 3000);
   setup.log_limit = 3000;
   if (!(result = start_drain(env)).empty()) return result;
@@ -1297,18 +1363,20 @@ std::string test_drain_log_timeout(TestRun& run, Env& env) {
   if (!env.wait_drain_done(5000)) return env.error();
   drain = observed(env, setup);
   if (env.drain.log_writes.size() != 3)
-    return std::to_string(env.drain.log_writes.size()) + " log bursts, expected three";
+    return std::to_string(env.drain.log_writes.size()) + " log bursts, expected the first, second and fourth";
   if (!(result = check_log_burst(env.drain.log_writes[1], setup, 2)).empty()) return "second burst: " + result;
-  if (!(result = check_log_burst(env.drain.log_writes[2], setup, 3)).empty()) return "third burst: " + result;
-  if (env.drain.log_offer <= env.drain.log_writes[1].last_cycle)
-    return "third log AW offered" + at(env.drain.log_offer) + " before the second burst's last W" +
+  if (!(result = check_log_burst(env.drain.log_writes[2], setup, 4)).empty()) return "fourth burst: " + result;
+  if (env.drain.log_offer != env.drain.log_writes[1].last_cycle + 1)
+    return "fourth log offered" + at(env.drain.log_offer) + ", the second burst's AW and W done" +
            at(env.drain.log_writes[1].last_cycle);
-  if (!drain.ok) return "drain_ok low after the third log was written";
-  expect.count = 3;
-  if (!(result = check_log(drain.log, expect)).empty()) return "third drain: " + result;
-  if (!(result = check_done_registers(env, drain, 3, GDV_DRAIN_STATUS_DONE, GDV_DRAIN_LOG_FLAG_CAUSE_START, true))
+  if (!drain.ok) return "drain_ok low after the fourth log was written";
+  expect.count = 4;
+  if (!(result = check_log(drain.log, expect)).empty()) return "fourth drain: " + result;
+  if (!(result = check_done_registers(env, drain, 4, GDV_DRAIN_STATUS_DONE, GDV_DRAIN_LOG_FLAG_CAUSE_START, true))
            .empty())
-    return "third drain: " + result;
+    return "fourth drain: " + result;
+  env.run(1000);
+  if (env.drain.log_writes.size() != 3) return "the third log was written after its drain ended";
   if (!(result = release(env)).empty()) return result;
   return finish(env);
 }
