@@ -15,7 +15,10 @@ module gdv_flush
     output grp_state_t  [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                 flush_regs_grp_state,
     output logic        [NUM_HOSTS-1:0]                                 flush_outbound_rec_valid,
     output record_req_t [NUM_HOSTS-1:0]                                 flush_outbound_rec,
-    input  logic        [NUM_HOSTS-1:0]                                 outbound_flush_rec_ready
+    input  logic        [NUM_HOSTS-1:0]                                 outbound_flush_rec_ready,
+    output logic                                                        flush_drain_idle,
+    output logic        [NUM_HOSTS-1:0]                                 flush_drain_busy,
+    output logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                 flush_drain_last_err
 );
 
   localparam int unsigned GRP_REG_W = HREG_GRP_REG_W;
@@ -47,6 +50,7 @@ module gdv_flush
   logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                  ring_grp_err;
   logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0][FLUSH_SEQ_W-1:0] ring_seq_next;
   logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0][FLUSH_SEQ_W-1:0] ring_seq_done;
+  logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                  ring_empty;
 
   // per batch
   logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                  batch_stall;
@@ -159,7 +163,8 @@ module gdv_flush
           .complete_rd_slot(ring_complete_rd_slot[h][g]),
           .grp_err         (ring_grp_err[h][g]),
           .seq_next        (ring_seq_next[h][g]),
-          .seq_done        (ring_seq_done[h][g])
+          .seq_done        (ring_seq_done[h][g]),
+          .empty           (ring_empty[h][g])
       );
 
       assign batch_join[h][g] = ring_complete_join[h][g];
@@ -301,6 +306,34 @@ module gdv_flush
       epoch_free_q <= '0;
     end else begin
       epoch_free_q <= ring_complete;
+    end
+  end
+
+  // status of the last completed flush, kept over a link-down as the sequence numbers are
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_drain_last_err <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          if (ring_complete[h][g]) begin
+            flush_drain_last_err[h][g] <= ring_head_err[h][g];
+          end
+        end
+      end
+    end
+  end
+
+  // every assigned sequence completed and no op on its way to a ring
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_drain_idle <= 1'b1;
+      flush_drain_busy <= '0;
+    end else begin
+      flush_drain_idle <= !op_valid_q && (ring_empty == '1);
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        flush_drain_busy[h] <= op_valid_q && (op_q.host == HOST_W'(h));
+      end
     end
   end
 

@@ -25,7 +25,8 @@ module gdv_flush_ring
     output logic [  RD_SLOT_W-1:0] complete_rd_slot,
     output logic                   grp_err,
     output logic [FLUSH_SEQ_W-1:0] seq_next,
-    output logic [FLUSH_SEQ_W-1:0] seq_done
+    output logic [FLUSH_SEQ_W-1:0] seq_done,
+    output logic                   empty
 );
 
   typedef struct packed {
@@ -261,5 +262,6 @@ module gdv_flush_ring
   assign grp_err  = grp_err_q;
   assign seq_next = seq_next_q;
   assign seq_done = seq_done_q;
+  assign empty    = ring_empty;
 
 endmodule

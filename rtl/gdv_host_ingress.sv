@@ -52,7 +52,9 @@ module gdv_host_ingress
     output logic       [FAULT_COUNT_W-1:0] ingress_regs_fault_count,
     output logic                           ingress_regs_fault_push,
     output logic                           ingress_regs_fault_drop,
-    input  logic                           regs_ingress_fault_pop
+    input  logic                           regs_ingress_fault_pop,
+    input  logic                           drain_ingress_quiesce,
+    output logic                           ingress_drain_idle
 );
 
   logic                             link_q;
@@ -81,6 +83,9 @@ module gdv_host_ingress
   reg_fill_t                        wpath_stream_fill_data;
   logic                             wpath_fault_push;
   fault_rec_t                       wpath_fault_rec;
+  logic                             lookup_drain_idle;
+  logic                             stream_drain_idle;
+  logic                             wpath_drain_idle;
 
   // the rise cycle is still answered as link-down
   always_ff @(posedge clk or negedge rst_n) begin
@@ -97,6 +102,7 @@ module gdv_host_ingress
       .clk                    (clk),
       .rst_n                  (rst_n),
       .link_served            (link_served),
+      .drain_ingress_quiesce  (drain_ingress_quiesce),
       .hin_awvalid            (hin_awvalid),
       .hin_awready            (hin_awready),
       .hin_awid               (hin_awid),
@@ -148,7 +154,8 @@ module gdv_host_ingress
       .ingress_route_rd_alloc_valid(ingress_route_rd_alloc_valid),
       .ingress_route_rd_alloc      (ingress_route_rd_alloc),
       .route_ingress_rd_credit     (route_ingress_rd_credit),
-      .route_ingress_rd_credit_slot(route_ingress_rd_credit_slot)
+      .route_ingress_rd_credit_slot(route_ingress_rd_credit_slot),
+      .lookup_drain_idle           (lookup_drain_idle)
   );
 
   gdv_ingress_stream u_stream (
@@ -163,7 +170,8 @@ module gdv_host_ingress
       .wpath_stream_fill_data   (wpath_stream_fill_data),
       .ingress_tracker_seg_valid(ingress_tracker_seg_valid),
       .ingress_tracker_seg      (ingress_tracker_seg),
-      .tracker_ingress_seg_ready(tracker_ingress_seg_ready)
+      .tracker_ingress_seg_ready(tracker_ingress_seg_ready),
+      .stream_drain_idle        (stream_drain_idle)
   );
 
   gdv_ingress_wpath u_wpath (
@@ -190,7 +198,8 @@ module gdv_host_ingress
       .wpath_stream_fill      (wpath_stream_fill),
       .wpath_stream_fill_data (wpath_stream_fill_data),
       .wpath_fault_push       (wpath_fault_push),
-      .wpath_fault_rec        (wpath_fault_rec)
+      .wpath_fault_rec        (wpath_fault_rec),
+      .wpath_drain_idle       (wpath_drain_idle)
   );
 
   gdv_ingress_fault_queue u_fault_queue (
@@ -208,6 +217,15 @@ module gdv_host_ingress
       .ingress_regs_fault_drop (ingress_regs_fault_drop),
       .regs_ingress_fault_pop  (regs_ingress_fault_pop)
   );
+
+  // nothing accepted is left in this ingress
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingress_drain_idle <= 1'b1;
+    end else begin
+      ingress_drain_idle <= !accept_lookup_valid && lookup_drain_idle && stream_drain_idle && wpath_drain_idle;
+    end
+  end
 
   gdv_ingress_win_busy u_win_busy (
       .clk                           (clk),

@@ -5,6 +5,7 @@ module gdv_ingress_accept
     input  logic                        clk,
     input  logic                        rst_n,
     input  logic                        link_served,
+    input  logic                        drain_ingress_quiesce,
     input  logic                        hin_awvalid,
     output logic                        hin_awready,
     input  logic      [  HOST_ID_W-1:0] hin_awid,
@@ -68,8 +69,9 @@ module gdv_ingress_accept
   assign accept_lookup_req   = pick_aw ? aw_req_q : ar_req_q;
   assign accept_lookup_down  = (pick_aw ? aw_down_q : ar_down_q) || !link_served;
 
-  assign hin_awready         = open_q && (!aw_valid_q || aw_take);
-  assign hin_arready         = open_q && (rd_credit_q != '0) && (!ar_valid_q || ar_take);
+  // closed during a quiesce, on a down link as well
+  assign hin_awready         = open_q && !drain_ingress_quiesce && (!aw_valid_q || aw_take);
+  assign hin_arready         = open_q && !drain_ingress_quiesce && (rd_credit_q != '0) && (!ar_valid_q || ar_take);
   assign aw_fire             = hin_awvalid && hin_awready;
   assign ar_fire             = hin_arvalid && hin_arready;
   assign aw_keep             = aw_valid_q && !aw_take;

@@ -29,7 +29,8 @@ module gdv_ingress_lookup
     output logic                             ingress_route_rd_alloc_valid,
     output rd_alloc_t                        ingress_route_rd_alloc,
     input  logic                             route_ingress_rd_credit,
-    input  logic          [   RD_SLOT_W-1:0] route_ingress_rd_credit_slot
+    input  logic          [   RD_SLOT_W-1:0] route_ingress_rd_credit_slot,
+    output logic                             lookup_drain_idle
 );
 
   localparam int unsigned GRP_SHIFT = $clog2(HREG_GRP_STRIDE);
@@ -191,6 +192,7 @@ module gdv_ingress_lookup
   assign fire_s2 = valid_s2_q && !stream_lookup_full && !fault_lookup_busy &&
       (!info_s2_q.req.write || (!wpath_lookup_beat_full && !wpath_lookup_row_full));
   assign free_s2 = !valid_s2_q || fire_s2;
+  assign lookup_drain_idle = !valid_s2_q;
   assign load_s2 = accept_lookup_valid && free_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin

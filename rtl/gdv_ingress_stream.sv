@@ -13,7 +13,8 @@ module gdv_ingress_stream
     input  reg_fill_t                        wpath_stream_fill_data,
     output logic                             ingress_tracker_seg_valid,
     output seg_t                             ingress_tracker_seg,
-    input  logic                             tracker_ingress_seg_ready
+    input  logic                             tracker_ingress_seg_ready,
+    output logic                             stream_drain_idle
 );
 
   localparam int unsigned COUNT_W = $clog2(STREAM_DEPTH + 1);
@@ -152,5 +153,6 @@ module gdv_ingress_stream
 
   assign ingress_tracker_seg_valid = out_valid_q;
   assign ingress_tracker_seg       = out_q;
+  assign stream_drain_idle         = (count_q == '0) && !out_valid_q;
 
 endmodule

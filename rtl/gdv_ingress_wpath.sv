@@ -25,7 +25,8 @@ module gdv_ingress_wpath
     output logic                           wpath_stream_fill,
     output reg_fill_t                      wpath_stream_fill_data,
     output logic                           wpath_fault_push,
-    output fault_rec_t                     wpath_fault_rec
+    output fault_rec_t                     wpath_fault_rec,
+    output logic                           wpath_drain_idle
 );
 
   localparam int unsigned WBEAT_COUNT_W = $clog2(WBEAT_DEPTH + 1);
@@ -283,5 +284,8 @@ module gdv_ingress_wpath
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign ingress_sched_row_valid = !row_out_empty;
+
+  // every accepted write has its beats in and its rows handed on
+  assign wpath_drain_idle = beat_empty && row_empty && row_out_empty;
 
 endmodule

@@ -35,7 +35,8 @@ module gdv_mem_sched
     output logic    [ MEM_ADDR_W-1:0]                   mem_araddr,
     output logic    [  AXI_LEN_W-1:0]                   mem_arlen,
     output logic    [ AXI_SIZE_W-1:0]                   mem_arsize,
-    output logic    [AXI_BURST_W-1:0]                   mem_arburst
+    output logic    [AXI_BURST_W-1:0]                   mem_arburst,
+    output logic                                        sched_drain_idle
 );
 
   localparam int unsigned AW_DEPTH = 16;
@@ -98,6 +99,7 @@ module gdv_mem_sched
   logic    [NUM_HOSTS-1:0]                   wbuf_burst_ready;
   logic    [NUM_HOSTS-1:0]                   wbuf_burst_drop;
   logic                                      wbuf_wq_full;
+  logic                                      wbuf_empty;
 
   // per-host aw and ar queues
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
@@ -268,8 +270,18 @@ module gdv_mem_sched
       .mem_wready             (mem_wready),
       .mem_wdata              (mem_wdata),
       .mem_wstrb              (mem_wstrb),
-      .mem_wlast              (mem_wlast)
+      .mem_wlast              (mem_wlast),
+      .wbuf_sched_empty       (wbuf_empty)
   );
+
+  // no memory write left to issue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_drain_idle <= 1'b1;
+    end else begin
+      sched_drain_idle <= (aw_empty == '1) && !mem_awvalid_q && wbuf_empty;
+    end
+  end
 
   // ar arbitration and register
   assign ar_advance = !mem_arvalid_q || mem_arready;

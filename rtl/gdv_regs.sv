@@ -41,7 +41,8 @@ module gdv_regs
     input  logic         [   NUM_HOSTS-1:0][       VECTOR_W-1:0] outbound_regs_msix_vector,
     output msix_entry_t  [   NUM_HOSTS-1:0]                      regs_outbound_msix,
     input  logic         [   NUM_HOSTS-1:0]                      outbound_regs_pba_set_valid,
-    input  logic         [   NUM_HOSTS-1:0][       VECTOR_W-1:0] outbound_regs_pba_set_vector
+    input  logic         [   NUM_HOSTS-1:0][       VECTOR_W-1:0] outbound_regs_pba_set_vector,
+    output logic         [   NUM_HOSTS-1:0]                      regs_drain_busy
 );
 
   localparam int unsigned SPAD_IDX_W = $clog2(NUM_SCRATCHPADS);
@@ -92,7 +93,8 @@ module gdv_regs
         .outbound_regs_msix_vector   (outbound_regs_msix_vector[h]),
         .regs_outbound_msix          (regs_outbound_msix[h]),
         .outbound_regs_pba_set_valid (outbound_regs_pba_set_valid[h]),
-        .outbound_regs_pba_set_vector(outbound_regs_pba_set_vector[h])
+        .outbound_regs_pba_set_vector(outbound_regs_pba_set_vector[h]),
+        .regs_drain_busy             (regs_drain_busy[h])
     );
   end
 

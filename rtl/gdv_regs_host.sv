@@ -32,7 +32,8 @@ module gdv_regs_host
     input  logic        [               VECTOR_W-1:0]                 outbound_regs_msix_vector,
     output msix_entry_t                                               regs_outbound_msix,
     input  logic                                                      outbound_regs_pba_set_valid,
-    input  logic        [               VECTOR_W-1:0]                 outbound_regs_pba_set_vector
+    input  logic        [               VECTOR_W-1:0]                 outbound_regs_pba_set_vector,
+    output logic                                                      regs_drain_busy
 );
 
   localparam int unsigned SPAD_IDX_W = $clog2(NUM_SCRATCHPADS);
@@ -111,6 +112,15 @@ module gdv_regs_host
   );
 
   assign unused_queue = ^{queue_full, queue_count, queue_head.host, queue_head.stale};
+
+  // drain status
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_drain_busy <= 1'b0;
+    end else begin
+      regs_drain_busy <= !queue_empty;
+    end
+  end
 
   // head decode
   logic        [    REG_OFFSET_W-1:0] head_offset;

@@ -145,11 +145,11 @@ module gdv_top
     output logic                    apb_pslverr,
 
     // drain sequencer quiesce and status
-    input  logic                drain_bridge_quiesce_req,
-    output logic                bridge_drain_quiesce_ack,
-    input  logic [  HOST_W-1:0] drain_bridge_status_host,
-    input  logic [ GROUP_W-1:0] drain_bridge_status_group,
-    output drain_status_t       bridge_drain_status
+    input  logic                        drain_bridge_quiesce_req,
+    output logic                        bridge_drain_quiesce_ack,
+    input  logic          [ HOST_W-1:0] drain_bridge_status_host,
+    input  logic          [GROUP_W-1:0] drain_bridge_status_group,
+    output drain_status_t               bridge_drain_status
 );
 
   logic                                                               rst_sync_n;
@@ -248,6 +248,28 @@ module gdv_top
       .rst_sync_n(rst_sync_n)
   );
 
+  // drain quiesce and status
+  logic                                                quiesce_q;
+  logic                                                quiesce_held_q;
+  logic                                                quiesce_ack_q;
+  logic                                                bridge_idle;
+  logic          [NUM_HOSTS-1:0]                       ingress_drain_idle;
+  logic                                                tracker_drain_idle;
+  logic          [NUM_HOSTS-1:0]                       tracker_drain_busy;
+  logic          [NUM_HOSTS-1:0][HOST_TRK_COUNT_W-1:0] tracker_drain_trackers;
+  logic                                                sched_drain_idle;
+  logic                                                flush_drain_idle;
+  logic          [NUM_HOSTS-1:0]                       flush_drain_busy;
+  logic          [NUM_HOSTS-1:0][      NUM_GROUPS-1:0] flush_drain_last_err;
+  logic          [NUM_HOSTS-1:0]                       regs_drain_busy;
+  logic          [NUM_HOSTS-1:0]                       host_busy;
+  logic          [   HOST_W-1:0]                       status_host_q;
+  logic          [  GROUP_W-1:0]                       status_group_q;
+  logic          [   HOST_W-1:0]                       status_busy_host_q;
+  drain_status_t                                       status_sel;
+  drain_status_t                                       status_sel_q;
+  drain_status_t                                       status_q;
+
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     gdv_host_ingress u_ingress (
         .clk                           (clk),
@@ -298,7 +320,9 @@ module gdv_top
         .ingress_regs_fault_count      (ingress_regs_fault_count[h]),
         .ingress_regs_fault_push       (ingress_regs_fault_push[h]),
         .ingress_regs_fault_drop       (ingress_regs_fault_drop[h]),
-        .regs_ingress_fault_pop        (regs_ingress_fault_pop[h])
+        .regs_ingress_fault_pop        (regs_ingress_fault_pop[h]),
+        .drain_ingress_quiesce         (quiesce_q),
+        .ingress_drain_idle            (ingress_drain_idle[h])
     );
   end
 
@@ -337,7 +361,10 @@ module gdv_top
       .regs_tracker_op_afull         (regs_tracker_op_afull),
       .tracker_regs_retire_seq       (tracker_regs_retire_seq),
       .tracker_regs_mem_err          (tracker_regs_mem_err),
-      .tracker_regs_err_count        (tracker_regs_err_count)
+      .tracker_regs_err_count        (tracker_regs_err_count),
+      .tracker_drain_idle            (tracker_drain_idle),
+      .tracker_drain_busy            (tracker_drain_busy),
+      .tracker_drain_trackers        (tracker_drain_trackers)
   );
 
   gdv_flush u_flush (
@@ -355,7 +382,10 @@ module gdv_top
       .flush_regs_grp_state     (flush_regs_grp_state),
       .flush_outbound_rec_valid (flush_outbound_rec_valid),
       .flush_outbound_rec       (flush_outbound_rec),
-      .outbound_flush_rec_ready (outbound_flush_rec_ready)
+      .outbound_flush_rec_ready (outbound_flush_rec_ready),
+      .flush_drain_idle         (flush_drain_idle),
+      .flush_drain_busy         (flush_drain_busy),
+      .flush_drain_last_err     (flush_drain_last_err)
   );
 
   gdv_mem_sched u_sched (
@@ -393,7 +423,8 @@ module gdv_top
       .mem_araddr                (mem_araddr),
       .mem_arlen                 (mem_arlen),
       .mem_arsize                (mem_arsize),
-      .mem_arburst               (mem_arburst)
+      .mem_arburst               (mem_arburst),
+      .sched_drain_idle          (sched_drain_idle)
   );
 
   gdv_resp_route u_route (
@@ -475,7 +506,8 @@ module gdv_top
       .outbound_regs_msix_vector   (outbound_regs_msix_vector),
       .regs_outbound_msix          (regs_outbound_msix),
       .outbound_regs_pba_set_valid (outbound_regs_pba_set_valid),
-      .outbound_regs_pba_set_vector(outbound_regs_pba_set_vector)
+      .outbound_regs_pba_set_vector(outbound_regs_pba_set_vector),
+      .regs_drain_busy             (regs_drain_busy)
   );
 
   gdv_outbound u_outbound (
@@ -556,8 +588,61 @@ module gdv_top
       .outbound_regs_pba_set_vector(outbound_regs_pba_set_vector)
   );
 
-  // placeholder until the quiesce logic is in
-  assign bridge_drain_quiesce_ack = 1'b0;
-  assign bridge_drain_status      = '0;
+  // quiesce request and acknowledge
+  assign bridge_idle = (ingress_drain_idle == '1) && tracker_drain_idle && sched_drain_idle && flush_drain_idle &&
+      (regs_drain_busy == '0);
+
+  // the idle flags are a cycle late, so the acknowledge also waits for the request of two cycles back. Hosts were
+  // then already closed, and nothing can have entered since the flags were sampled.
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      quiesce_q      <= 1'b0;
+      quiesce_held_q <= 1'b0;
+      quiesce_ack_q  <= 1'b0;
+    end else begin
+      quiesce_q      <= drain_bridge_quiesce_req;
+      quiesce_held_q <= drain_bridge_quiesce_req && quiesce_q;
+      quiesce_ack_q  <= drain_bridge_quiesce_req && quiesce_held_q && bridge_idle;
+    end
+  end
+
+  assign bridge_drain_quiesce_ack = quiesce_ack_q;
+
+  // status read: index register, select from flops, output register. The busy flags are a cycle late, so they
+  // join at the output register, and both then show the bridge at the end of the index cycle.
+  if (DRAIN_STATUS_LATENCY != 3) begin : g_status_latency
+    $error("the status pipeline has three stages");
+  end
+
+  always_ff @(posedge clk) begin
+    status_host_q  <= drain_bridge_status_host;
+    status_group_q <= drain_bridge_status_group;
+  end
+
+  always_comb begin
+    status_sel = '0;
+    status_sel.seq_completed = flush_regs_grp_state[status_host_q][status_group_q].seq_done;
+    status_sel.seq_assigned = flush_regs_grp_state[status_host_q][status_group_q].seq_next;
+    status_sel.last_error = flush_drain_last_err[status_host_q][status_group_q];
+    status_sel.error_pending = flush_regs_grp_state[status_host_q][status_group_q].err ||
+        (tracker_flush_epoch_err[status_host_q][status_group_q] != '0);
+    status_sel.trackers = tracker_drain_trackers[status_host_q];
+  end
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host_busy
+    assign host_busy[h] = !ingress_drain_idle[h] || tracker_drain_busy[h] || flush_drain_busy[h] || regs_drain_busy[h];
+  end
+
+  always_ff @(posedge clk) begin
+    status_sel_q       <= status_sel;
+    status_busy_host_q <= status_host_q;
+  end
+
+  always_ff @(posedge clk) begin
+    status_q      <= status_sel_q;
+    status_q.busy <= host_busy[status_busy_host_q];
+  end
+
+  assign bridge_drain_status = status_q;
 
 endmodule

@@ -22,7 +22,8 @@ module gdv_wbuf
     input  logic                                     mem_wready,
     output logic  [MEM_DATA_W-1:0]                   mem_wdata,
     output logic  [MEM_STRB_W-1:0]                   mem_wstrb,
-    output logic                                     mem_wlast
+    output logic                                     mem_wlast,
+    output logic                                     wbuf_sched_empty
 );
 
   localparam int unsigned RING_PTR_W = $clog2(WBUF_ROWS_PER_HOST);
@@ -310,6 +311,10 @@ module gdv_wbuf
   // the segment under read and the registered issue still count
   assign wq_total = wq_count + WQ_COUNT_W'(read_valid_q) + WQ_COUNT_W'(issue_valid_q);
   assign wbuf_sched_wq_full = (wq_total >= WQ_COUNT_W'(WQ_DEPTH));
+
+  // no row held and no beat on its way to memory W
+  assign wbuf_sched_empty = (ring_used_q == '0) && wq_empty && !issue_valid_q && !read_valid_q && !read_pending_q &&
+      !w_out_valid_q && !w_skid_valid_q;
 
   // row reads, at most two rows ahead of memory W
   assign w_pop = w_out_valid_q && mem_wready;

@@ -18,7 +18,8 @@ module gdv_wr_order
     output logic [NUM_HOSTS-1:0]              retire_valid,
     output logic [NUM_HOSTS-1:0]              retire_drop,
     output logic [NUM_HOSTS-1:0][INDEX_W-1:0] retire_index,
-    output logic [NUM_HOSTS-1:0][STATE_W-1:0] retire_state
+    output logic [NUM_HOSTS-1:0][STATE_W-1:0] retire_state,
+    output logic [NUM_HOSTS-1:0][COUNT_W-1:0] host_count
 );
 
   logic [NUM_WR_TRACKERS-1:0][INDEX_W-1:0] next_q;
@@ -152,6 +153,8 @@ module gdv_wr_order
       end
     end
   end
+
+  assign host_count = count_q;
 
   // list links
   assign link_tail  = tail_q[alloc_host];

@@ -36,10 +36,14 @@ module gdv_wr_tracker
     input logic [NUM_HOSTS-1:0] regs_tracker_op_afull,
     output logic [NUM_HOSTS-1:0][WR_SEQ_W-1:0] tracker_regs_retire_seq,
     output logic [NUM_HOSTS-1:0] tracker_regs_mem_err,
-    output logic [NUM_HOSTS-1:0] tracker_regs_err_count
+    output logic [NUM_HOSTS-1:0] tracker_regs_err_count,
+    output logic tracker_drain_idle,
+    output logic [NUM_HOSTS-1:0] tracker_drain_busy,
+    output logic [NUM_HOSTS-1:0][HOST_TRK_COUNT_W-1:0] tracker_drain_trackers
 );
 
   localparam int unsigned STATE_W = $bits(wr_state_t);
+  localparam int unsigned ORDER_COUNT_W = $clog2(NUM_WR_TRACKERS + 1);
 
   logic                                                       run_q;
 
@@ -448,6 +452,9 @@ module gdv_wr_tracker
   );
 
   // write tracker order, state and retire
+  logic [NUM_HOSTS-1:0][ORDER_COUNT_W-1:0] host_trackers;
+  logic [NUM_HOSTS-1:0]                    host_empty;
+
   gdv_wr_order #(
       .STATE_W(STATE_W)
   ) u_wr_order (
@@ -464,7 +471,30 @@ module gdv_wr_tracker
       .retire_valid(retire_valid),
       .retire_drop (retire_drop),
       .retire_index(retire_index),
-      .retire_state(retire_bits)
+      .retire_state(retire_bits),
+      .host_count  (host_trackers)
   );
+
+  // drain status and idle flag
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_drain
+    assign tracker_drain_trackers[h] = HOST_TRK_COUNT_W'(host_trackers[h]);
+    assign host_empty[h] = (host_trackers[h] == '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tracker_drain_busy[h] <= 1'b0;
+      end else begin
+        tracker_drain_busy[h] <= valid_s2_q && (host_s2_q == HOST_W'(h));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracker_drain_idle <= 1'b1;
+    end else begin
+      tracker_drain_idle <= !valid_s2_q && (host_empty == '1);
+    end
+  end
 
 endmodule

@@ -5,3 +5,4 @@
 -F route.f
 -F regs.f
 -F outbound.f
+-F top.f

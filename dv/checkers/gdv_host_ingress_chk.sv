@@ -52,7 +52,8 @@ module gdv_host_ingress_chk
     input logic                                          wpath_b_full,
     input logic                                          wpath_row_emit,
     input wrow_t                                         wpath_row_next,
-    input logic                                          wpath_row_out_full
+    input logic                                          wpath_row_out_full,
+    input logic                                          drain_ingress_quiesce
 );
 
   localparam int unsigned AR_INFLIGHT_MAX = 3;
@@ -77,6 +78,10 @@ module gdv_host_ingress_chk
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !hin_awready && !hin_arready && !hin_wready && !hin_bvalid &&
                    !ingress_tracker_seg_valid && !ingress_sched_row_valid && !ingress_route_rd_alloc_valid);
+
+  // no AW or AR handshake from the drain point on, whatever the link
+  a_quiesce_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_ingress_quiesce |-> !hin_awready && !hin_arready);
 
   // valid held until ready
   a_seg_hold :

@@ -52,7 +52,10 @@ module gdv_flush_fv
       .flush_regs_grp_state     (),
       .flush_outbound_rec_valid (),
       .flush_outbound_rec       (),
-      .outbound_flush_rec_ready (outbound_flush_rec_ready)
+      .outbound_flush_rec_ready (outbound_flush_rec_ready),
+      .flush_drain_idle         (),
+      .flush_drain_busy         (),
+      .flush_drain_last_err     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

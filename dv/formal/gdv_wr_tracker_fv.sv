@@ -80,7 +80,10 @@ module gdv_wr_tracker_fv
       .regs_tracker_op_afull         (regs_tracker_op_afull),
       .tracker_regs_retire_seq       (),
       .tracker_regs_mem_err          (),
-      .tracker_regs_err_count        ()
+      .tracker_regs_err_count        (),
+      .tracker_drain_idle            (),
+      .tracker_drain_busy            (),
+      .tracker_drain_trackers        ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -120,6 +120,9 @@ module tb_gdv_flush;
   logic        [NUM_HOSTS-1:0]                                 flush_outbound_rec_valid;
   record_req_t [NUM_HOSTS-1:0]                                 flush_outbound_rec;
   logic        [NUM_HOSTS-1:0]                                 outbound_flush_rec_ready;
+  logic                                                        flush_drain_idle;
+  logic        [NUM_HOSTS-1:0]                                 flush_drain_busy;
+  logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                 flush_drain_last_err;
 
   gdv_flush u_dut (
       .clk                      (clk),
@@ -136,7 +139,10 @@ module tb_gdv_flush;
       .flush_regs_grp_state     (flush_regs_grp_state),
       .flush_outbound_rec_valid (flush_outbound_rec_valid),
       .flush_outbound_rec       (flush_outbound_rec),
-      .outbound_flush_rec_ready (outbound_flush_rec_ready)
+      .outbound_flush_rec_ready (outbound_flush_rec_ready),
+      .flush_drain_idle         (flush_drain_idle),
+      .flush_drain_busy         (flush_drain_busy),
+      .flush_drain_last_err     (flush_drain_last_err)
   );
 
   initial clk = 1'b0;

@@ -63,6 +63,7 @@ module tb_gdv_mem_sched;
   logic    [  AXI_LEN_W-1:0]                   mem_arlen;
   logic    [ AXI_SIZE_W-1:0]                   mem_arsize;
   logic    [AXI_BURST_W-1:0]                   mem_arburst;
+  logic                                        sched_drain_idle;
 
   gdv_mem_sched u_dut (
       .clk                       (clk),
@@ -99,7 +100,8 @@ module tb_gdv_mem_sched;
       .mem_araddr                (mem_araddr),
       .mem_arlen                 (mem_arlen),
       .mem_arsize                (mem_arsize),
-      .mem_arburst               (mem_arburst)
+      .mem_arburst               (mem_arburst),
+      .sched_drain_idle          (sched_drain_idle)
   );
 
   // phase settings

@@ -111,6 +111,9 @@ module tb_gdv_wr_tracker;
   logic          [NUM_HOSTS-1:0][  WR_SEQ_W-1:0]                 tracker_regs_retire_seq;
   logic          [NUM_HOSTS-1:0]                                 tracker_regs_mem_err;
   logic          [NUM_HOSTS-1:0]                                 tracker_regs_err_count;
+  logic                                                          tracker_drain_idle;
+  logic          [NUM_HOSTS-1:0]                                 tracker_drain_busy;
+  logic          [NUM_HOSTS-1:0][HOST_TRK_COUNT_W-1:0]           tracker_drain_trackers;
 
   gdv_wr_tracker u_dut (.*);
 

@@ -1,0 +1,1 @@
+gdv_top_chk.sv
