@@ -137,6 +137,11 @@ module tb_gdv_gate_reset;
   logic                                            apb_pready;
   logic        [  APB_DATA_W-1:0]                  apb_prdata;
   logic                                            apb_pslverr;
+  logic                                            drain_bridge_quiesce_req;
+  logic                                            bridge_drain_quiesce_ack;
+  logic        [      HOST_W-1:0]                  drain_bridge_status_host;
+  logic        [     GROUP_W-1:0]                  drain_bridge_status_group;
+  drain_status_t                                   bridge_drain_status;
 
   int unsigned                                     errors;
   int unsigned                                     unknown_outputs;
@@ -177,6 +182,7 @@ module tb_gdv_gate_reset;
     check_known(phase, "fw_rvalid", $isunknown(fw_rvalid));
     check_known(phase, "apb_pready", $isunknown(apb_pready));
     check_known(phase, "apb_pslverr", $isunknown(apb_pslverr));
+    check_known(phase, "bridge_drain_quiesce_ack", $isunknown(bridge_drain_quiesce_ack));
   endtask
 
   task automatic count_unknown(input string name, input int unsigned width, input int unsigned unknown);
@@ -258,6 +264,9 @@ module tb_gdv_gate_reset;
     apb_pwdata = '0;
     apb_pstrb = '0;
     apb_pprot = '0;
+    drain_bridge_quiesce_req = '0;
+    drain_bridge_status_host = '0;
+    drain_bridge_status_group = '0;
 
     repeat (RESET_CYCLES) @(negedge clk);
     check_outputs("in reset");
@@ -310,6 +319,7 @@ module tb_gdv_gate_reset;
     count_unknown("fw_rresp", $bits(fw_rresp), $countbits(fw_rresp, 1'bx, 1'bz));
     count_unknown("fw_rlast", $bits(fw_rlast), $countbits(fw_rlast, 1'bx, 1'bz));
     count_unknown("apb_prdata", $bits(apb_prdata), $countbits(apb_prdata, 1'bx, 1'bz));
+    count_unknown("bridge_drain_status", $bits(bridge_drain_status), $countbits(bridge_drain_status, 1'bx, 1'bz));
     $display("data outputs with unknown bits: %0d, %0d bits in all", unknown_outputs, unknown_bits);
 
     if (errors == 0) begin

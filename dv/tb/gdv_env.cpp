@@ -250,6 +250,7 @@ void Env::drive_inputs() {
   top.apb_pwdata = apb_pins_.pwdata;
   top.apb_pstrb = apb_pins_.pstrb;
   top.apb_pprot = apb_pins_.pprot;
+  top.drain_bridge_quiesce_req = 0;
 }
 
 void Env::sample_outputs() {
