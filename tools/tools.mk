@@ -4,6 +4,6 @@
 SIM_VERILATE ?= poppy verilate
 SIM_VERSION = poppy --version
 
-# elaboration check: no latch, loop, undriven or multiply driven net
-ELAB_CMD = gatesyn lint --top gdv_top --rules chip --no-latches -F rtl/gdv.f
+# elaboration check of one top: no latch, loop, undriven or multiply driven net
+ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches -F rtl/gdv.f
 ELAB_VERSION = gatesyn --version
