@@ -43,8 +43,10 @@ lint:
 	    || { echo "lint: $$file is not formatted"; status=1; }; \
 	done; exit $$status
 
+# elab: the bridge and the drain sequencer, each as its own top
 elab:
-	$(ELAB_CMD)
+	$(call ELAB_CMD,gdv_top)
+	$(call ELAB_CMD,gdv_drain)
 
 # unit testbenches, then the top-level suite; every test leaves one line in $(RESULTS)
 test:
