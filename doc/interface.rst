@@ -1191,7 +1191,8 @@ cycles. The fields, from the most significant, are:
      - Last assigned sequence of the group, as GRP_SEQ[15:0]
    * - ``last_error``
      - 1
-     - The last completed flush of the group had error status. 0 before the first completion.
+     - The last completed flush of the group had error status. 0 before the first completion, and kept through a
+       link-down as the sequence numbers are.
    * - ``error_pending``
      - 1
      - GRP_ERR of the group is set, or the error bit of an epoch of the group that no completed flush covers is set,
