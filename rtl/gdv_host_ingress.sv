@@ -54,8 +54,7 @@ module gdv_host_ingress
     output logic                           ingress_regs_fault_drop,
     input  logic                           regs_ingress_fault_pop,
     input  logic                           drain_ingress_quiesce,
-    output logic                           ingress_drain_idle,
-    output logic                           ingress_drain_busy
+    output logic                           ingress_drain_idle
 );
 
   logic                             link_q;
@@ -219,15 +218,12 @@ module gdv_host_ingress
       .regs_ingress_fault_pop  (regs_ingress_fault_pop)
   );
 
-  // nothing accepted is left in this ingress. A write whose segments hold their trackers counts as performed,
-  // so the busy flag leaves out the W path.
+  // nothing accepted is left in this ingress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ingress_drain_idle <= 1'b1;
-      ingress_drain_busy <= 1'b0;
     end else begin
       ingress_drain_idle <= !accept_lookup_valid && lookup_drain_idle && stream_drain_idle && wpath_drain_idle;
-      ingress_drain_busy <= accept_lookup_valid || !lookup_drain_idle || !stream_drain_idle;
     end
   end
 

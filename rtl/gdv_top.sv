@@ -254,7 +254,6 @@ module gdv_top
   logic                                                quiesce_ack_q;
   logic                                                bridge_idle;
   logic          [NUM_HOSTS-1:0]                       ingress_drain_idle;
-  logic          [NUM_HOSTS-1:0]                       ingress_drain_busy;
   logic                                                tracker_drain_idle;
   logic          [NUM_HOSTS-1:0]                       tracker_drain_busy;
   logic          [NUM_HOSTS-1:0][HOST_TRK_COUNT_W-1:0] tracker_drain_trackers;
@@ -323,8 +322,7 @@ module gdv_top
         .ingress_regs_fault_drop       (ingress_regs_fault_drop[h]),
         .regs_ingress_fault_pop        (regs_ingress_fault_pop[h]),
         .drain_ingress_quiesce         (quiesce_q),
-        .ingress_drain_idle            (ingress_drain_idle[h]),
-        .ingress_drain_busy            (ingress_drain_busy[h])
+        .ingress_drain_idle            (ingress_drain_idle[h])
     );
   end
 
@@ -632,7 +630,7 @@ module gdv_top
   end
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host_busy
-    assign host_busy[h] = ingress_drain_busy[h] || tracker_drain_busy[h] || flush_drain_busy[h] || regs_drain_busy[h];
+    assign host_busy[h] = !ingress_drain_idle[h] || tracker_drain_busy[h] || flush_drain_busy[h] || regs_drain_busy[h];
   end
 
   always_ff @(posedge clk) begin
