@@ -1206,7 +1206,8 @@ cycles. The fields, from the most significant, are:
        empty, the same for every group
 
 A read counts as performed once it has taken a read tracker or entered the held-read queue, and a write once it has
-taken its write trackers. After an acknowledged quiesce, every group shows its completed sequence equal to its
+taken its write trackers and its last W beat has been accepted. A write whose beats never come, a refused write
+included, therefore shows in ``busy``, and a write held by a missing B shows in ``trackers``. After an acknowledged quiesce, every group shows its completed sequence equal to its
 assigned sequence and every host shows no tracker in use and ``busy`` low. A success record or a completed sequence
 with ``last_error`` low speaks for the group's persistent writes as in `Completion and status`_, and
 ``error_pending`` tells that some persistent write of the group since then, or before a pending GRP_ERR clear, was
