@@ -5,4 +5,5 @@
 -F route.f
 -F regs.f
 -F outbound.f
+-F top.f
 -F drain.f
