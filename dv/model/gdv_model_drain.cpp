@@ -874,14 +874,25 @@ std::string ReferenceModel::check_host_entry(const Drain& drain, int host, uint6
   // a write that has not retired through the window has either taken its trackers or not been performed
   if (holding && trackers == 0 && !busy) return "no trackers and busy low with a write not retired";
 
-  // busy is low once a request at least as late as the host's last before the drain point has passed the
-  // ordering point and the register queue has drained
-  const uint64_t streams = drain.streams[host];
+  // a write counts as performed only once its last W beat has been taken, so one still waiting for it sets busy
   bool settled = true;
+  for (const auto& entry : requests_) {
+    const Request& req = entry.second;
+    if (req.host != host || !req.write || req.ev.cycle > point || req.link_down) continue;
+    if (fall_after(host, req.ev.cycle) <= to) continue;
+    if ((!req.complete || req.last_w_cycle > to) && !busy) {
+      return "busy low with " + where(host, req) + " waiting for its W beats";
+    }
+    if (!req.complete || req.last_w_cycle + kSettleCycles >= from) settled = false;
+  }
+
+  // busy is low once a request at least as late as the host's last before the drain point has passed the
+  // ordering point, every write has its W beats and the register queue has drained
+  const uint64_t streams = drain.streams[host];
   if (streams > 0) {
     const auto& sightings = state.horizon;
     auto last = std::lower_bound(sightings.begin(), sightings.end(), std::make_pair(streams - 1, uint64_t{0}));
-    settled = last != sightings.end() && last->second + kSettleCycles < from;
+    settled &= last != sightings.end() && last->second + kSettleCycles < from;
     for (const auto& write : state.peer_writes) {
       if (write.first >= streams) break;
       const uint64_t landed = std::max(write.second, earlier_writes_retired(host, write.first));
