@@ -9,7 +9,7 @@ import tempfile
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join("dv", "mutants", "mutants.rst")
 
-UNITS = ["ingress", "tracker", "flush", "sched", "route", "regs", "outbound"]
+UNITS = ["ingress", "tracker", "flush", "sched", "route", "regs", "outbound", "drain"]
 KINDS = ["control", "data"]
 
 # the operator list, in the order used to break ties
@@ -41,6 +41,14 @@ UNIT_TESTS = {
 
 # top-level test for the other units: the first rule whose file and line patterns both match, else the default
 TOP_TEST_RULES = [
+    (r"gdv_drain_regs\.sv", None, "drain_registers"),
+    (r"gdv_drain_trigger\.sv|gdv_sync\.sv", None, "drain_glitch"),
+    (r"gdv_drain_log\.sv", r"limit|expire|owed|_b_|bvalid", "drain_log_timeout"),
+    (r"gdv_drain_seq\.sv", r"release", "drain_release_race"),
+    (r"gdv_drain_seq\.sv", r"ack|clean|limit|expire|remaining", "drain_timeout"),
+    (r"gdv_drain", None, "drain_idle"),
+    (None, r"quiesce", "drain_handshake_edge"),
+    (None, r"drain|last_err|pending", "drain_error_open_epoch"),
     (r"gdv_ingress_fault_queue\.sv", None, "faults"),
     (r"gdv_ingress_win_busy\.sv", None, "window_reprogram"),
     (r"gdv_outbound_(lookup|fw)\.sv", None, "outbound"),
@@ -587,8 +595,18 @@ def write_table(table, text=None, path=None):
         handle.write(body)
 
 
+def changed_lines(path, revision):
+    """stripped lines of a file that its version at the given revision does not have"""
+    try:
+        old = git_reader(revision)(path)
+    except subprocess.CalledProcessError:
+        return None
+    return {line.strip() for line in old.splitlines()}
+
+
 def draw(arguments):
     reader = git_reader(arguments.revision) if arguments.revision else tree_reader
+    units = arguments.units or UNITS
     table, text = read_table(arguments.table)
     if table and not arguments.add:
         raise SystemExit("the table already holds rows, and later draws only add rows (use --add N)")
@@ -597,11 +615,14 @@ def draw(arguments):
     taken_lines = {(row["File"], row["Old"]) for row in table}
 
     pool = {}
-    for unit in UNITS:
+    for unit in units:
         for path in unit_files(unit, reader):
             lines = reader(path).splitlines()
+            before = changed_lines(path, arguments.changed_since) if arguments.changed_since else None
             for number, line, kind, applicable, nonblocking in candidates(lines):
                 if (path, line.strip()) in taken_lines:
+                    continue
+                if before is not None and line.strip() in before:
                     continue
                 key = f"{unit}\t{path}\t{number}"
                 pool[key] = (unit, path, number, line, kind, applicable, nonblocking)
@@ -611,15 +632,16 @@ def draw(arguments):
     # shuffled order, except that every unit gets at least one line of each kind
     chosen = []
     count = {kind: 0 for kind in KINDS}
-    have = {(unit, kind): False for unit in UNITS for kind in KINDS}
+    have = {(unit, kind): False for unit in units for kind in KINDS}
     for row in table:
-        have[(row["Unit"], row["Kind"])] = True
+        if row["Unit"] in units:
+            have[(row["Unit"], row["Kind"])] = True
     offered = {(entry[0], entry[4]) for entry in pool.values()}
     for key in order:
         unit, path, number, line, kind, applicable, nonblocking = pool[key]
         if count[kind] >= per_kind[kind]:
             continue
-        missing = sum(1 for other in UNITS if not have[(other, kind)] and (other, kind) in offered)
+        missing = sum(1 for other in units if not have[(other, kind)] and (other, kind) in offered)
         if have[(unit, kind)] and per_kind[kind] - count[kind] <= missing:
             continue
         chosen.append(pool[key])
@@ -675,11 +697,13 @@ def main():
     parser.add_argument("--revision", default="HEAD", help="commit to draw from, or empty for the working tree")
     parser.add_argument("--table", default=os.path.join(ROOT, TABLE))
     parser.add_argument("--list", action="store_true", help="print the eligible lines and stop")
+    parser.add_argument("--units", nargs="+", choices=UNITS, help="draw from these units only")
+    parser.add_argument("--changed-since", help="draw only lines that the file did not have at this commit")
     arguments = parser.parse_args()
 
     if arguments.list:
         reader = git_reader(arguments.revision) if arguments.revision else tree_reader
-        for unit in UNITS:
+        for unit in arguments.units or UNITS:
             for path in unit_files(unit, reader):
                 for number, line, kind, applicable, _ in candidates(reader(path).splitlines()):
                     print(f"{kind:7s} {path}:{number}: {line.strip()}  [{' '.join(applicable)}]")
