@@ -175,23 +175,31 @@ module gdv_drain_log
     beat0[LOG_WORD_BUSY*WORD_W+:WORD_W] = busy;
   end
 
-  // offer, once the channels hold nothing of an earlier burst
-  logic aw_valid_q;
-  logic w_valid_q;
-  logic w_last_q;
-  logic wait_q;
-  logic offered_q;
-  logic channels_free;
-  logic offer_want;
-  logic offer;
-  logic aw_take;
-  logic w_take;
+  // offer, once the channels hold nothing of an earlier burst and no earlier burst of this id still owes its b
+  logic                      aw_valid_q;
+  logic                      w_valid_q;
+  logic                      w_last_q;
+  logic                      wait_q;
+  logic                      offered_q;
+  logic [DRAIN_AXI_ID_W-1:0] aw_id_q;
+  logic [DRAIN_AXI_ID_W-1:0] offer_id;
+  logic                      channels_busy;
+  logic                      channels_free;
+  logic                      id_owed;
+  logic                      offer_want;
+  logic                      beats_load;
+  logic                      offer;
+  logic                      aw_take;
+  logic                      w_take;
 
+  assign offer_id      = seq_log_header.count[DRAIN_AXI_ID_W-1:0];
   assign aw_take       = aw_valid_q && log_awready;
   assign w_take        = w_valid_q && log_wready;
+  assign channels_busy = aw_valid_q || w_valid_q;
   assign channels_free = (!aw_valid_q || log_awready) && (!w_valid_q || (log_wready && w_last_q));
   assign offer_want    = (gather_last && seq_log_enable) || (wait_q && seq_log_open);
-  assign offer         = offer_want && channels_free;
+  assign beats_load    = offer_want && channels_free;
+  assign offer         = beats_load && !id_owed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -205,9 +213,35 @@ module gdv_drain_log
     end
   end
 
+  // b owed per id, from the offer to the first b of that id after the burst's aw and last w. A b that comes while
+  // the burst of its id is still in the channels clears nothing, because that burst has not been accepted yet.
+  logic [DRAIN_AXI_IDS-1:0] owed_q;
+  logic [DRAIN_AXI_IDS-1:0] owed_d;
+  logic                     b_clears;
+
+  assign b_clears = log_bvalid && !(channels_busy && (log_bid == aw_id_q));
+  assign id_owed  = owed_q[offer_id] && !(b_clears && (log_bid == offer_id));
+
+  always_comb begin
+    owed_d = owed_q;
+    if (b_clears) begin
+      owed_d[log_bid] = 1'b0;
+    end
+    if (offer) begin
+      owed_d[offer_id] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_d;
+    end
+  end
+
   // address channel
-  logic [DRAIN_AXI_ID_W-1:0] aw_id_q;
-  logic [   ADDR_HIGH_W-1:0] aw_addr_q;
+  logic [ADDR_HIGH_W-1:0] aw_addr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,7 +256,7 @@ module gdv_drain_log
       aw_id_q   <= '0;
       aw_addr_q <= '0;
     end else if (offer) begin
-      aw_id_q   <= seq_log_header.count[DRAIN_AXI_ID_W-1:0];
+      aw_id_q   <= offer_id;
       aw_addr_q <= seq_log_addr;
     end
   end
@@ -244,8 +278,10 @@ module gdv_drain_log
     end
   end
 
+  // the beats also load while the offer waits for an owed b, once the earlier burst has left the channels, to keep
+  // the b decode off the enables of the beat registers
   always_ff @(posedge clk) begin
-    if (offer) begin
+    if (beats_load) begin
       w_data_q <= beat0;
       w_next_q <= beat1;
     end else if (w_take && !w_last_q) begin
@@ -253,10 +289,10 @@ module gdv_drain_log
     end
   end
 
-  // response, matched once this drain's burst has been accepted
+  // response, the first b of this drain's id once its burst has been accepted
   logic burst_accepted;
 
-  assign burst_accepted      = offered_q && !aw_valid_q && !w_valid_q;
+  assign burst_accepted      = offered_q && !channels_busy;
   assign log_seq_b_valid     = log_bvalid && burst_accepted && (log_bid == aw_id_q);
   assign log_seq_b_error     = (log_bresp != RESP_OKAY);
   assign log_seq_gather_last = gather_last;

@@ -14,6 +14,7 @@ package gdv_drain_pkg;
   localparam int unsigned DRAIN_GLITCH_W = 16;
   localparam int unsigned DRAIN_LOG_ID_W = 32;
   localparam int unsigned DRAIN_AXI_ID_W = 4;
+  localparam int unsigned DRAIN_AXI_IDS = 2 ** DRAIN_AXI_ID_W;
   localparam int unsigned DRAIN_SYNC_STAGES = 2;
   localparam int unsigned DRAIN_ENTRIES = NUM_HOSTS * NUM_GROUPS;
   localparam int unsigned DRAIN_ENTRY_W = $clog2(DRAIN_ENTRIES);

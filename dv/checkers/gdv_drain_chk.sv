@@ -28,6 +28,7 @@ module gdv_drain_chk
     input logic         [DRAIN_GLITCH_W-1:0] trigger_regs_glitch_count,
     input logic                              regs_seq_start,
     input logic                              regs_seq_release,
+    input logic                              log_seq_b_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the limits and the log enable are followed here
     input drain_cfg_t                        regs_seq_cfg,
@@ -46,15 +47,62 @@ module gdv_drain_chk
   assign idle    = (seq_regs_state == DRAIN_IDLE);
   assign trigger = idle && (trigger_pf_request || regs_seq_start);
 
+  // log bursts followed from the ports. A burst is open until its aw and last w are taken, and its id owes a b
+  // from the offer to the first b of that id once the burst is no longer open.
+  logic                      aw_open_q;
+  logic                      w_open_q;
+  logic [DRAIN_AXI_ID_W-1:0] burst_id_q;
+  logic [ DRAIN_AXI_IDS-1:0] owed_q;
+  logic [ DRAIN_AXI_IDS-1:0] owed_d;
+  logic                      offer;
+  logic                      b_first;
+
+  assign offer   = log_awvalid && !aw_open_q;
+  assign b_first = log_bvalid && owed_q[log_bid] && !((aw_open_q || w_open_q) && (burst_id_q == log_bid));
+
+  always_comb begin
+    owed_d = owed_q;
+    if (b_first) begin
+      owed_d[log_bid] = 1'b0;
+    end
+    if (offer) begin
+      owed_d[log_awid] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      aw_open_q  <= 1'b0;
+      w_open_q   <= 1'b0;
+      burst_id_q <= '0;
+      owed_q     <= '0;
+    end else begin
+      aw_open_q <= log_awvalid && !log_awready;
+      if (offer) begin
+        w_open_q   <= 1'b1;
+        burst_id_q <= log_awid;
+      end else if (log_wvalid && log_wready && log_wlast) begin
+        w_open_q <= 1'b0;
+      end
+      owed_q <= owed_d;
+    end
+  end
+
   // what each drain has seen so far, followed from the ports
-  logic [DRAIN_COUNT_W-1:0] drains_q;
-  logic [DRAIN_LIMIT_W-1:0] drain_limit_q;
-  logic [DRAIN_LIMIT_W-1:0] log_limit_q;
-  logic                     log_enable_q;
-  logic [ DRAIN_TIME_W-1:0] quiesce_cycles_q;
-  logic [ DRAIN_TIME_W-1:0] log_cycles_q;
-  logic                     acked_q;
-  logic                     b_seen_q;
+  logic [ DRAIN_COUNT_W-1:0] drains_q;
+  logic [ DRAIN_LIMIT_W-1:0] drain_limit_q;
+  logic [ DRAIN_LIMIT_W-1:0] log_limit_q;
+  logic                      log_enable_q;
+  logic [  DRAIN_TIME_W-1:0] quiesce_cycles_q;
+  logic [  DRAIN_TIME_W-1:0] log_cycles_q;
+  logic                      acked_q;
+  logic                      offered_q;
+  logic                      b_seen_q;
+  logic [DRAIN_AXI_ID_W-1:0] drain_id;
+  logic                      own_b;
+
+  assign drain_id = drains_q[DRAIN_AXI_ID_W-1:0];
+  assign own_b    = b_first && offered_q && (log_bid == drain_id);
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -65,6 +113,7 @@ module gdv_drain_chk
       quiesce_cycles_q <= '0;
       log_cycles_q     <= '0;
       acked_q          <= 1'b0;
+      offered_q        <= 1'b0;
       b_seen_q         <= 1'b0;
     end else if (trigger) begin
       drains_q         <= drains_q + 1'b1;
@@ -74,6 +123,7 @@ module gdv_drain_chk
       quiesce_cycles_q <= '0;
       log_cycles_q     <= '0;
       acked_q          <= 1'b0;
+      offered_q        <= 1'b0;
       b_seen_q         <= 1'b0;
     end else begin
       if (seq_regs_state == DRAIN_QUIESCE) begin
@@ -82,7 +132,8 @@ module gdv_drain_chk
       end
       if (seq_regs_state == DRAIN_LOG) begin
         log_cycles_q <= log_cycles_q + 1'b1;
-        b_seen_q     <= b_seen_q || (log_bvalid && (log_bid == drains_q[DRAIN_AXI_ID_W-1:0]));
+        offered_q    <= offered_q || offer;
+        b_seen_q     <= b_seen_q || own_b;
       end
     end
   end
@@ -105,10 +156,16 @@ module gdv_drain_chk
       log_wlast
   ));
 
-  // a burst is offered in log, address and first beat together
-  assert property (@(posedge clk) disable iff (reset) $rose(
-      log_awvalid
-  ) |-> (seq_regs_state == DRAIN_LOG) && log_wvalid && !log_wlast);
+  // a burst is offered in log, address and first beat together, once the channels hold nothing of an earlier
+  // burst and no earlier burst of its id owes a b
+  assert property (@(posedge clk) disable iff (reset)
+      offer |-> (seq_regs_state == DRAIN_LOG) && !w_open_q && log_wvalid && !log_wlast);
+  assert property (@(posedge clk) disable iff (reset) log_wvalid |-> w_open_q || offer);
+  assert property (@(posedge clk) disable iff (reset) offer |-> !owed_q[log_awid]);
+  assert property (@(posedge clk) disable iff (reset) offer |-> (log_awid == drain_id) && !offered_q);
+
+  // the log ends only on the first b of its own burst after the burst was taken
+  assert property (@(posedge clk) disable iff (reset) (seq_regs_state == DRAIN_LOG) && log_seq_b_valid |-> own_b);
 
   // request from the trigger to an accepted release
   assert property (@(posedge clk) disable iff (reset)
@@ -177,6 +234,12 @@ module gdv_drain_chk
   cover property (@(posedge clk) disable iff (reset) (seq_regs_state == DRAIN_LOG) && $past(
       seq_regs_state == DRAIN_GATHER
   ) && !log_awvalid);
+  log_behind_owed_b :
+  cover property (@(posedge clk) disable iff (reset)
+      (seq_regs_state == DRAIN_LOG) && !offered_q && owed_q[drain_id] && !aw_open_q && !w_open_q);
+  log_offer_after_owed_b :
+  cover property (@(posedge clk) disable iff (reset)
+      (seq_regs_state == DRAIN_LOG) && !offered_q && b_first && (log_bid == drain_id) ##1 offer);
 
 endmodule
 
