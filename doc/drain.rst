@@ -194,7 +194,8 @@ last of these ends. The two beats follow on W as one INCR burst:
 The write completes with the first B whose BID equals the AWID after the burst's AW and last W have been accepted.
 OKAY completes the log. SLVERR or DECERR, or any other response, sets DRAIN_STATUS.LOG_ERR. If no such B has arrived
 in the LOG_LIMIT cycles counted from the first LOG cycle, DRAIN_STATUS.LOG_TIMEOUT is set. The waits for an earlier
-burst count in LOG_LIMIT, and a burst that has not been offered when LOG_LIMIT runs out is never offered. LOG ends in
+burst count in LOG_LIMIT. A wait that ends in the last counted cycle lets the burst be offered in the expiry cycle,
+after which it completes in DONE, and a burst that has not been offered by then is never offered. LOG ends in
 the cycle the B arrives or at that expiry. A B that arrives later, or any other B, is taken and dropped. The AW and W
 transfers of a burst are never withdrawn once offered, and the beats keep their data, so after a timeout they may
 still complete in DONE or later. The sequencer keeps one bit per AWID for a burst whose B is still owed, so that a B
@@ -238,7 +239,7 @@ Registers
 ---------
 
 The APB slave follows the conventions of the bridge's management file. A write completes in its first access cycle and
-a read in its second, with PREADY low in between. A write must set all four bits of ``apb_pstrb``. An address that is
+a read in its second, with PREADY low in between. A read returns the register as it is in its first access cycle. A write must set all four bits of ``apb_pstrb``. An address that is
 not 4-byte aligned or names no register, and a write with other strobes, get PSLVERR and have no effect. A write to a
 read-only register is ignored without error, and a write-only register reads as 0. Bits not listed read 0 and ignore
 writes.
@@ -347,8 +348,7 @@ An event sets its DRAIN_STATUS bit at the end of the cycle in which it occurs, s
 cycle. TIMEOUT occurs in the cycle in which QUIESCE ends, LOG_ERR in the cycle of the B, LOG_TIMEOUT at the expiry,
 DONE in the first DONE cycle, GLITCH in the first cycle in which the synchronized warning is low again, and
 PF_IGNORED in the first cycle of the filtered warning. ``drain_irq`` is high in the cycle after a DRAIN_STATUS bit and
-its enable are both set, and low in the cycle after none is. DRAIN_STATE.clean is 0 from the trigger until QUIESCE
-ends.
+its enable are both set, and low in the cycle after none is. DRAIN_STATE.clean is 0 from t0 until QUIESCE ends.
 
 Drain log
 ---------
@@ -378,9 +378,9 @@ the values are those read in GATHER.
    * - 6
      - [15:0] ``last_error`` of each host and group, [31:16] ``error_pending`` of each host and group
    * - 7
-     - Write trackers in use, byte h for host h, as read in entry h*4+3
+     - Write trackers in use, byte h for host h, as read in the host's last entry (h*4+3)
    * - 8
-     - [3:0] ``busy`` of each host, as read in entry h*4+3
+     - [3:0] ``busy`` of each host, as read in the host's last entry
    * - 9 to 15
      - 0
 
