@@ -180,3 +180,10 @@ specification and the bridge specification as they now stand.
      - The promise covers persistent writes with an OKAY memory B. A quiesce refuses AW and AR on every host whatever
        its link state, while beats and responses of earlier transfers go on.
      - ``drain_link_down``, ``drain_handshake_edge``, ``drain_load``; bridge checker
+   * - D6
+     - Found by the quiesce model after the review. A drain's log B is held by the fabric past LOG_LIMIT. Sixteen
+       drains later the AWID, the low bits of the drain count, comes round again, and the late B ends that drain's
+       LOG as if it were its own, so ``drain_ok`` or LOG_ERR describe another drain's log.
+     - medium
+     - The sequencer keeps one owed-B bit per AWID and offers a burst only when no earlier burst of its AWID owes a B.
+     - Quiesce model; sequencer checker
