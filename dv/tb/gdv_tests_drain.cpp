@@ -1381,6 +1381,56 @@ std::string test_drain_log_timeout(TestRun& run, Env& env) {
   return finish(env);
 }
 
+// a log B held while the AWID wraps: the drain 16 later, with the same AWID, offers its burst only after that B
+std::string test_drain_log_id_wrap(TestRun& run, Env& env) {
+  DrainSetup setup;
+  setup.power_fail = false;
+  setup.log_limit = 400;
+  std::string result = bring_up(env, setup, 0);
+  if (!result.empty()) return result;
+  bool hold = true;
+  env.fabric->log.hold_b = [&](const MemWrite& write) { return hold && write.serial == 0; };
+
+  if (!(result = start_drain(env)).empty()) return result;
+  if (!env.wait_drain_done(5000)) return env.error();
+  if (env.power_controller.ok_at_done) return "drain_ok high with the log B held";
+  if (!(result = release(env)).empty()) return result;
+  env.drain_write(GDV_DRAIN_REG_LOG_LIMIT, 2000);
+  setup.log_limit = 2000;
+
+  for (uint32_t count = 2; count <= 17; ++count) {
+    const std::string name = "drain " + std::to_string(count) + ": ";
+    env.drain_write(GDV_DRAIN_REG_STATUS, 0x3F);
+    if (!(result = start_drain(env)).empty()) return name + result;
+    if (count == 17) {
+      env.run(200);
+      if (env.drain.log_writes.size() != 16) return name + "burst offered while the B of drain 1 with its AWID is owed";
+      hold = false;
+    }
+    if (!env.wait_drain_done(5000)) return name + env.error();
+    const Drain drain = observed(env, setup);
+    if (!drain.ok) return name + "drain_ok low";
+    if (env.drain.log_writes.size() != count) return name + std::to_string(env.drain.log_writes.size()) + " log bursts";
+    if (!(result = check_log_burst(env.drain.log_writes.back(), setup, count)).empty()) return name + result;
+    LogExpect expect;
+    expect.id = setup.log_id;
+    expect.count = count;
+    if (!(result = check_log(drain.log, expect)).empty()) return name + result;
+    if (!(result = check_done_registers(env, drain, count, GDV_DRAIN_STATUS_DONE, GDV_DRAIN_LOG_FLAG_CAUSE_START, true))
+             .empty())
+      return name + result;
+    if (count == 17) {
+      const MemWrite& owed = env.drain.log_responses[count - 2];
+      if (owed.serial != 0) return name + "the B of drain 1 was not the first B after the hold";
+      if (env.drain.log_offer != owed.b_cycle + 1)
+        return name + "burst offered" + at(env.drain.log_offer) + ", the B of drain 1 taken" + at(owed.b_cycle);
+      if (drain.done != env.drain.log_responses.back().b_cycle + 1) return name + "LOG did not end with its own B";
+    }
+    if (!(result = release(env)).empty()) return name + result;
+  }
+  return finish(env);
+}
+
 // random host traffic and flushes around a drain, then service resumes with every bridge check on
 std::string test_drain_release_traffic(TestRun& run, Env& env) {
   DrainSetup setup;
@@ -1633,6 +1683,7 @@ const std::vector<TestEntry>& drain_tests() {
       {"drain_link_down", with_env<test_drain_link_down>},
       {"drain_log_slverr", with_env<test_drain_log_slverr>},
       {"drain_log_timeout", with_env<test_drain_log_timeout>},
+      {"drain_log_id_wrap", with_env<test_drain_log_id_wrap>},
       {"drain_release_traffic", with_env<test_drain_release_traffic>},
       {"drain_reset", with_env<test_drain_reset>},
       {"drain_random", with_env<test_drain_random>},
