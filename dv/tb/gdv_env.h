@@ -44,8 +44,8 @@ struct WindowSetup {
 // the rising edge ending cycle c samples.
 class PowerSupply {
  public:
-  // warning at the edges of cycles first to first + cycles - 1; a length of 0 is a glitch that starts and ends
-  // between two edges, so no edge samples it
+  // warning at the edges of cycles first to first + cycles - 1. A length of 0 is a glitch that starts and ends
+  // between two edges, so no edge samples it.
   void pulse(uint64_t first, uint64_t cycles);
   // warning from cycle first on, until a restore
   void fail(uint64_t first);

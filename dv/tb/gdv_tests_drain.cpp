@@ -69,7 +69,7 @@ Drain observed(Env& env, const DrainSetup& setup) {
   return drain;
 }
 
-// fields of the log that a test knows; a negative value is not checked
+// fields of the log that a test knows, with a negative value left unchecked
 struct LogExpect {
   uint32_t id = 0;
   uint32_t count = 1;
@@ -266,8 +266,8 @@ class Writer {
   uint64_t next_ = 0;
 };
 
-// persistent writes accepted by cycle last, each byte looked up in the snapshot at done; no test here fails a
-// memory B of these writes
+// persistent writes accepted by cycle last, each byte looked up in the snapshot at done. The tests that use it
+// fail no memory B of these writes.
 std::string check_in_snapshot(Env& env, int host, const std::vector<OpPtr>& writes, uint64_t last,
                               uint64_t* bytes = nullptr) {
   const PersistImage& image = env.fabric->snapshot();
