@@ -298,21 +298,12 @@ void ReferenceModel::drain_trigger(uint64_t cycle, bool power, bool start, Drain
 
 // firmware port
 
-// the data may be taken in either access cycle, and the acknowledge bit may lag its input by one more
+// a read returns the register as it is in its first access cycle, the acknowledge bit included
 void ReferenceModel::check_drain_read(const ApbEvent& ev) {
-  const DrainRegs* snapshots[2] = {&drain_prev_, &drain_regs_};
-  const bool acks[2][2] = {{ack_history_[0], ack_history_[1]}, {seen_ack_, ack_history_[0]}};
-  std::string expected;
-  for (int which = 0; which < 2; ++which) {
-    for (bool ack : acks[which]) {
-      const uint32_t value = drain_register(*snapshots[which], ev.addr, ack);
-      if (value == ev.rdata) return;
-      const std::string text = hex(value);
-      if (expected.find(text) == std::string::npos) expected += (expected.empty() ? "" : " or ") + text;
-    }
-  }
+  const uint32_t value = drain_register(drain_prev_, ev.addr, ack_history_[0]);
+  if (value == ev.rdata) return;
   fail(ev.cycle, "drain APB read " + hex(ev.addr) + " in " + state_name(drain_regs_.state) + ": read " +
-                     hex(ev.rdata) + ", expected " + expected);
+                     hex(ev.rdata) + ", expected " + hex(value));
 }
 
 uint32_t ReferenceModel::drain_register(const DrainRegs& regs, uint16_t addr, bool ack) const {

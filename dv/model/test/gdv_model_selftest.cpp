@@ -530,8 +530,6 @@ void idle_drain(Driver& d, uint32_t ack_time_word, Resp log_resp, bool ok) {
   d.drain_write(GDV_DRAIN_REG_LOG_ADDR_HI, static_cast<uint32_t>(kLogAddr >> 32));
   d.at(16);
   d.drain_write(GDV_DRAIN_REG_CTRL, GDV_DRAIN_CTRL_LOG_EN);
-  d.at(17);
-  d.drain_read(GDV_DRAIN_REG_CTRL, GDV_DRAIN_CTRL_LOG_EN);
   d.at(18);
   d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_START);
   d.at(19);
@@ -613,11 +611,11 @@ void timeout_drain(Driver& d, uint32_t busy_word) {
   d.log_b(1);
   d.at(61);
   d.done(true);
-  d.at(62);
-  d.drain_read(GDV_DRAIN_REG_STATUS, GDV_DRAIN_STATUS_TIMEOUT | GDV_DRAIN_STATUS_DONE);
   d.at(63);
-  d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_RELEASE);
+  d.drain_read(GDV_DRAIN_REG_STATUS, GDV_DRAIN_STATUS_TIMEOUT | GDV_DRAIN_STATUS_DONE);
   d.at(64);
+  d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_RELEASE);
+  d.at(65);
   d.request(false);
   d.done(false);
   d.at(66);
@@ -810,16 +808,16 @@ void log_behind_earlier(Driver& d, uint64_t second_aw) {
   // LOG from 38 expires at 42 with nothing taken, DONE from 43
   d.at(43);
   d.done(true);
-  d.at(44);
-  d.drain_read(GDV_DRAIN_REG_STATUS, GDV_DRAIN_STATUS_LOG_TIMEOUT | GDV_DRAIN_STATUS_DONE);
   d.at(45);
-  d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_RELEASE);
+  d.drain_read(GDV_DRAIN_REG_STATUS, GDV_DRAIN_STATUS_LOG_TIMEOUT | GDV_DRAIN_STATUS_DONE);
   d.at(46);
+  d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_RELEASE);
+  d.at(47);
   d.request(false);
   d.done(false);
-  d.at(47);
-  d.ack(false);
   d.at(48);
+  d.ack(false);
+  d.at(49);
   d.drain_write(GDV_DRAIN_REG_LOG_LIMIT, 0x100000);
   d.at(50);
   d.drain_write(GDV_DRAIN_REG_CMD, GDV_DRAIN_CMD_START);
