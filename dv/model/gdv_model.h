@@ -518,6 +518,7 @@ class ReferenceModel : public Observer {
   void drain_reset(uint64_t cycle, bool asserted);
   void drain_advance(uint64_t cycle);
   void drain_step(uint64_t cycle);
+  void shift_levels(bool ack, bool request);
   void drain_trigger(uint64_t cycle, bool power, bool start, DrainRegs& next);
   void enter_done(Drain& drain, uint64_t cycle, DrainRegs& next);
   uint64_t burst_offer(size_t index, uint64_t now) const;
@@ -594,7 +595,7 @@ class ReferenceModel : public Observer {
   bool drain_in_reset_ = true;
   bool drain_frozen_ = false;
   bool power_low_ = false;
-  std::array<bool, 2> ack_history_{};
+  bool ack_before_ = false;
   std::array<bool, 2> request_history_{};
   uint32_t level_mismatch_ = 0;
   std::deque<ApbEvent> drain_apb_queue_;

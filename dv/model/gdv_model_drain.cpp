@@ -60,7 +60,7 @@ void ReferenceModel::drain_reset(uint64_t cycle, bool asserted) {
   drain_apb_queue_.clear();
   log_b_queue_.clear();
   bursts_.clear();
-  ack_history_.fill(false);
+  ack_before_ = false;
   request_history_.fill(false);
   request_high_ = false;
   request_rise_ = kNever;
@@ -99,10 +99,10 @@ void ReferenceModel::drain_step(uint64_t cycle) {
   if (ack && !(request_history_[0] && request_history_[1]) && !drain_in_reset_) {
     fail(cycle, "bridge_drain_quiesce_ack high without the request in the two cycles before");
   }
-  if (ack_history_[0] && request_history_[0] && !ack && !drain_in_reset_) {
+  if (ack_before_ && request_history_[0] && !ack && !drain_in_reset_) {
     fail(cycle, "bridge_drain_quiesce_ack fell while the request stayed high");
   }
-  if (ack && !ack_history_[0] && !drain_in_reset_) check_ack_rise(cycle);
+  if (ack && !ack_before_ && !drain_in_reset_) check_ack_rise(cycle);
   if (request && !ack && request_high_ && !drain_in_reset_) check_ack_deadline(cycle);
 
   const bool active = drain_active_ != kNever && cycle >= drain_active_;
@@ -120,10 +120,7 @@ void ReferenceModel::drain_step(uint64_t cycle) {
     }
     while (!log_b_queue_.empty() && log_b_queue_.front().cycle <= cycle) log_b_queue_.pop_front();
     drain_prev_ = now;
-    for (size_t index = ack_history_.size() - 1; index > 0; --index) ack_history_[index] = ack_history_[index - 1];
-    ack_history_[0] = ack;
-    request_history_[1] = request_history_[0];
-    request_history_[0] = request;
+    shift_levels(ack, request);
     return;
   }
 
@@ -258,8 +255,11 @@ void ReferenceModel::drain_step(uint64_t cycle) {
 
   drain_prev_ = now;
   drain_regs_ = next;
-  for (size_t index = ack_history_.size() - 1; index > 0; --index) ack_history_[index] = ack_history_[index - 1];
-  ack_history_[0] = ack;
+  shift_levels(ack, request);
+}
+
+void ReferenceModel::shift_levels(bool ack, bool request) {
+  ack_before_ = ack;
   request_history_[1] = request_history_[0];
   request_history_[0] = request;
 }
@@ -300,7 +300,7 @@ void ReferenceModel::drain_trigger(uint64_t cycle, bool power, bool start, Drain
 
 // a read returns the register as it is in its first access cycle, the acknowledge bit included
 void ReferenceModel::check_drain_read(const ApbEvent& ev) {
-  const uint32_t value = drain_register(drain_prev_, ev.addr, ack_history_[0]);
+  const uint32_t value = drain_register(drain_prev_, ev.addr, ack_before_);
   if (value == ev.rdata) return;
   fail(ev.cycle, "drain APB read " + hex(ev.addr) + " in " + state_name(drain_regs_.state) + ": read " +
                      hex(ev.rdata) + ", expected " + hex(value));
