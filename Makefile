@@ -17,7 +17,7 @@ UNIT_TESTS := wr_tracker flush mem_sched ram_map
 UNIT_SEEDS := 1 2 3
 
 # units whose mutant rows run in make mutants
-MUTANT_UNITS ?= ingress tracker flush sched route regs outbound
+MUTANT_UNITS ?= ingress tracker flush sched route regs outbound drain
 
 # the sequencer alone leaves most parameters of the bridge package unused
 DRAIN_LINT_WAIVERS := -Wno-UNUSEDPARAM
