@@ -5,6 +5,11 @@ host reaches the appliance memory through 16 translation windows, and the flush-
 when its posted writes are power-fail protected. Firmware programs the bridge over APB and reaches host memory through
 8 outbound windows per host. One clock runs every port at 533 MHz.
 
+Beside the bridge sits its first companion block, the power-loss drain sequencer `gdv_drain`. When the power supply
+warns that input power is failing, or firmware asks for a planned shutdown, it closes the host ports, waits until
+every accepted host write is protected, writes a 128-byte drain log into the fabric and tells the power controller
+that the appliance may lose power.
+
 ```
             host 0..3 AXI slave (256b)                         host 0..3 AXI master (256b)
                    |                                                    ^
@@ -25,6 +30,12 @@ when its posted writes are power-fail protected. Firmware programs the bridge ov
     +----v------------v-----+
     |     gdv_outbound      |<--- firmware AXI slave (256b)
     +-----------------------+---> host AXI masters
+
+  pwr_fail_n --> +-----------+ <--- APB (sequencer registers)
+                 | gdv_drain |--- quiesce req/ack, status ---> gdv_top
+                 +-----+-----+---> done, ok, irq
+                       |
+                       +---> log AXI master (512b) ---> fabric
 ```
 
 ## Features
@@ -50,6 +61,11 @@ Each feature below is exercised by the tests named in doc/test_plan.rst.
   writer's earlier memory writes have retired, and an MSI-X table with PBA per host.
 - 8 outbound windows per host for firmware, with per-ID ordering and hardware disable of a window on a host error.
 - Link-down of one host and global reset in mid-traffic, with stale operations completed silently.
+- The power-loss drain sequencer: a filtered power-fail warning or a firmware START closes every host's AW and AR in
+  one cycle (the drain point), the bridge acknowledges once every write accepted before it has its memory B and every
+  pending flush has completed, and a two-beat persistent log records each group's sequences, last status and pending
+  errors and each host's outstanding work. DRAIN_LIMIT and LOG_LIMIT bound the waits, RELEASE reopens the hosts, and
+  DRAIN_LOG_ID ties a log to its boot.
 
 ## Running
 
@@ -57,9 +73,11 @@ Each feature below is exercised by the tests named in doc/test_plan.rst.
 make lint elab test coverage formal mutants
 ```
 
-This is the command that CI runs. `make lint` runs Verilator with `-Wall` and slang on the full-size build and on the
-reduced build used by the proofs, and checks that `rtl/` is formatted as Verible formats it. `make elab` reads the
-whole design with the synthesis tool and refuses latches, combinational loops and undriven or multiply driven nets.
+This is the command that CI runs. `make lint` runs Verilator with `-Wall` and slang on the bridge and on the drain
+sequencer, each at full size and at the reduced size used by the proofs, and checks that `rtl/` is formatted as
+Verible formats it. `make elab` reads the bridge and the sequencer with the synthesis tool and refuses latches,
+combinational loops and undriven or multiply driven nets. The top-level tests run on a testbench top that joins the
+bridge, the sequencer and the fabric model.
 `make test` runs the unit testbenches, the reference model's self-test and the top-level suite, and ends with a line
 `N passed, N failed`. `make coverage` measures line and branch coverage of `rtl/` with Verilator over the same tests
 and checks the test plan's cover points and the checkers' cover properties. `make formal` runs the proofs and their
@@ -72,7 +90,8 @@ that run each step, and their versions, are listed in tools/README.rst.
 
 ## Documents
 
-- doc/interface.rst: ports, registers and behaviour, the reference for verification.
+- doc/interface.rst: ports, registers and behaviour of the bridge, the reference for verification.
+- doc/drain.rst: ports, registers, sequence and log of the drain sequencer.
 - doc/design_review.rst: the cases found in the plan and the tests that cover them.
 - doc/test_plan.rst: features, tests, cover points and coverage.
 - doc/synthesis.rst: synthesis, timing margin, layout, equivalence and gate level.
