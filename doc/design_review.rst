@@ -186,4 +186,4 @@ specification and the bridge specification as they now stand.
        LOG as if it were its own, so ``drain_ok`` or LOG_ERR describe another drain's log.
      - medium
      - The sequencer keeps one owed-B bit per AWID and offers a burst only when no earlier burst of its AWID owes a B.
-     - Quiesce model; sequencer checker
+     - ``drain_log_id_wrap``; quiesce model; sequencer checker

@@ -39,6 +39,19 @@ Testbench
      - APB4 requester with all strobes set and an optional gap between transfers.
    * - Firmware model
      - AXI master on ``fw_*``, idle unless a test uses it.
+   * - Testbench top
+     - ``gdv_tb_top`` joins the bridge and the drain sequencer. It keeps every port of the bridge under its own name,
+       joins the quiesce and status ports inside, and shows the quiesce request and acknowledge as outputs that the
+       harness only watches.
+   * - Power supply
+     - Drives ``pwr_fail_n`` between clock edges, with warnings and pulses of a given number of cycles, including
+       pulses that no clock edge sees.
+   * - Power controller and sequencer APB
+     - Watches ``drain_done``, ``drain_ok`` and ``drain_irq``. A second APB requester programs the sequencer.
+   * - Log port
+     - The fabric takes the sequencer's ``log_*`` master as a second write port with its own IDs, the same B rule for
+       persistent writes, B latency, error injection and held B, and takes a power-fail snapshot in the first cycle
+       of ``drain_done``.
    * - Monitors
      - VALID held until READY and a stable payload while waiting, on every channel that the block drives. No VALID
        or READY output while ``rst_n`` is low. WLAST and RLAST on the beat that AxLEN gives. No B or R without an
@@ -406,6 +419,84 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
        rate. Host 0 alone, then all four hosts, then host 0 alone on one AXI ID, each over 20,000 cycles after 5,000
        cycles of warm-up. Every read must return the data the model predicts.
      - Host R beats per cycle of each host and memory R beats per cycle reported, no target
+
+.. list-table:: Drain tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and pass condition
+   * - drain_idle
+     - START on an idle bridge: the whole sequence, its registers, the interrupt, the exact log, the snapshot and the
+       release. Trigger to acknowledge and to done reported.
+   * - drain_log_disabled
+     - A drain with LOG_EN clear writes no burst and reaches DONE after the gather.
+   * - drain_log_ids
+     - Two drains into one log address with different DRAIN_LOG_ID values, the second by a power-fail warning. Each log
+       carries its own ID, and RELEASE is refused while the warning is held.
+   * - drain_glitch
+     - Pulses up to one cycle shorter than DRAIN_FILTER are counted as glitches and start nothing, a pulse of exactly
+       the filter length drains, and a filter of 0 acts as 1.
+   * - drain_pf_disabled
+     - A warning with PF_EN clear sets PF_IGNORED and starts nothing, START still drains with its own cause, a longer
+       filter written under the warning keeps the filtered warning high, and setting PF_EN under the warning drains at
+       once.
+   * - drain_registers
+     - Reset values, masks, read-only and write-only registers, refused strobes and addresses, and the configuration,
+       START and RELEASE writes refused outside IDLE and DONE, including during a quiesce held by a held B.
+   * - drain_trigger_collisions
+     - A configuration write and a START in the cycle of a power-fail trigger, and warnings passing the filter in
+       GATHER and in LOG.
+   * - drain_load
+     - Four hosts writing back-to-back 256-byte bursts, B after 300 to 800 ns, then a power-fail drain. Every write
+       accepted before the drain point is in the snapshot. Trigger to acknowledge and to done reported.
+   * - drain_flush_pending
+     - Flushes waiting for B, a held FLUSH_SYNC and a record waiting for GRP_COALESCE at the trigger. The quiesce waits
+       for the flushes and not for the record, which still goes out with the request high.
+   * - drain_handshake_edge
+     - AW and AR handshakes in the cycle the request rises, a two-segment write whose beats come after the drain
+       point, and an AW presented a cycle later, held until the release.
+   * - drain_timeout
+     - A memory B held past DRAIN_LIMIT with a flush behind it: TIMEOUT, the trackers in the log, ``drain_ok`` low, and
+       a late acknowledge that changes nothing. Then DRAIN_LIMIT 0, idle and with a write accepted in the request
+       cycle, which the log still shows.
+   * - drain_rready_held
+     - One host keeps RREADY low with its reads filling its read trackers and its writes behind them. The quiesce times
+       out with that host's busy bit, and the other hosts' writes are in the snapshot.
+   * - drain_error_after_clear
+     - A failed write whose flush completes with error while its record waits for GRP_COALESCE, with a GRP_ERR clear
+       before and after it. The log shows the error and ``drain_ok`` is low.
+   * - drain_error_open_epoch
+     - A write that fails after the last flush of its group. The log shows error pending and ``drain_ok`` is low, and
+       the next flush reports the error.
+   * - drain_release_race
+     - The filtered warning rising at each cycle offset around an accepted or refused RELEASE. A drain always follows
+       in the first IDLE cycle.
+   * - drain_link_down
+     - A link-down of one host in mid-burst during the quiesce, with another host's non-persistent writes in flight.
+   * - drain_log_slverr
+     - A log B with SLVERR sets LOG_ERR with ``drain_ok`` low, then a clean log.
+   * - drain_log_timeout
+     - A log B held past LOG_LIMIT and taken late, then a log AW held past LOG_LIMIT that a later drain waits for, past
+       its own limit, and a drain after that offers its burst in the cycle after the AW is taken.
+   * - drain_log_id_wrap
+     - A log B held while sixteen drains pass, so that the AWID wraps. The drain with the same AWID offers its burst
+       only after that B (a counterexample of the quiesce model).
+   * - drain_release_traffic
+     - Random host traffic and flushes around a drain, then service resumes with every bridge check on, and a last
+       drain logs every GRP_SEQ as the hosts read it.
+   * - drain_reset
+     - Global reset in QUIESCE, accesses on every port in the first cycle after it, and the drain count restarting.
+   * - drain_random
+     - Random traffic, errors and warning pulses at random cycles on three seeds, each drain checked as it ends.
+
+The reference model checks every drain from the ports: the trigger and its causes, the drain point, no host AW or AR
+handshake from the drain point until the cycle after the request falls, no acknowledge before every write accepted
+before the drain point has its B or was dropped and every flush has completed, the clean or timeout outcome, the
+exact log and its AW, the log B outcome, ``drain_done``, ``drain_ok``, the sequencer's registers and
+``drain_irq``. At the snapshot the scoreboard checks that a clean drain holds every persistent write accepted before
+the drain point with an OKAY B, and that every flush the log shows completed with success has its group's earlier
+persistent writes in the snapshot.
 
 Cover points
 ------------
