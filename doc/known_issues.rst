@@ -21,6 +21,30 @@ Missed targets
        its full input budget and end in the outbound port's AW register and job queue. Every unit meets timing at
        both corners after layout. The groups are listed in the synthesis document.
 
+Drain sequencer not yet closed
+------------------------------
+
+The drain sequencer and the bridge's quiesce and status ports are in this revision with their specification, their
+protocol model, their bound checkers, their top-level tests and ten mutant rows in CI. The sequencer is not yet part
+of a release, because these steps of its closure have not been done:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Step
+     - State
+   * - Coverage
+     - ``make coverage`` counts the sequencer's RTL with the rest of ``rtl/``, and its checkers' cover properties, but
+       has no cover points of the test plan for the sequencer's states, causes and statuses yet.
+   * - Proofs
+     - No SymbiYosys proof covers the sequencer or the bridge's quiesce yet. Their properties are checked only as
+       concurrent assertions in simulation.
+   * - Synthesis, layout and gate level
+     - ``make synth``, ``make pnr``, ``make equiv`` and ``make gate`` were not run on this revision. The sequencer has
+       not been laid out, the bridge units whose RTL changed have not been laid out again, and no gate-level drain test
+       exists.
+
 Checks outside CI
 -----------------
 
@@ -39,8 +63,11 @@ Checks outside CI
      - The protocol models run outside CI by design. The flush model with two clears takes about eight minutes and
        is run by hand after a change to the clear rules.
    * - ``make mutant-equiv``
-     - The equivalence proofs of mutant rows 02 and 30 take about four minutes each. They are run when the lines of
+     - The equivalence proofs of mutant rows 02, 30 and 45 take a few minutes each. They are run when the lines of
        those rows change.
+   * - Quiesce model with two log IDs
+     - The quiesce model run by ``make model`` keeps one log AWID. The run with two AWIDs, which lets bursts of
+       different drains pass each other, takes about ten minutes and is run by hand after a change to the log rules.
 
 Weaknesses
 ----------
@@ -69,3 +96,15 @@ Weaknesses
      - The harness runs a few clock edges with random register values before it asserts reset, so a line or branch
        can be counted as covered from that random state alone. The MSI-X field decode was one such case, and its
        default arm has been removed.
+   * - Reads holding a drain
+     - A host's requests are performed in stream order, so a read that waits for a read tracker holds back that host's
+       later writes, and a host that keeps RREADY low with its read trackers full holds them past any DRAIN_LIMIT.
+       The quiesce then times out and the log shows the host's busy bit (``drain_rready_held``). A read accepted
+       before a link-down keeps its tracker until its SLVERR beats are taken, so the same holds on a dead link whose
+       controller keeps RREADY low. This is left as it is, because a PCIe requester must accept its own completions.
+   * - Missing W beats holding a drain
+     - A write whose W beats never come, a refused one or one accepted before a link-down included, holds the
+       quiesce until DRAIN_LIMIT runs out. The log names the host by its busy bit.
+   * - The log's own result
+     - The log cannot carry the result of its own write, so a log that reads as protected can belong to a drain whose
+       ``drain_ok`` was low because the log write itself failed or timed out.
