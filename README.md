@@ -81,11 +81,11 @@ bridge, the sequencer and the fabric model.
 `make test` runs the unit testbenches, the reference model's self-test and the top-level suite, and ends with a line
 `N passed, N failed`. `make coverage` measures line and branch coverage of `rtl/` with Verilator over the same tests
 and checks the test plan's cover points and the checkers' cover properties. `make formal` runs the proofs and their
-concurrent twins in simulation, and `make mutants` runs the 30 deliberate test bugs of the mutant table.
+concurrent twins in simulation, and `make mutants` runs the 40 deliberate test bugs of the mutant table.
 
 Outside CI, `make synth` synthesizes the full design for ASAP7, `make pnr` lays out the seven units and then runs
 `make equiv` (equivalence of each unit's netlist with its RTL) and `make gate` (the synthesized block at gate level),
-`make model` runs the protocol models and `make mutant-equiv` the equivalence proofs of two mutant rows. The tools
+`make model` runs the protocol models and `make mutant-equiv` the equivalence proofs of three mutant rows. The tools
 that run each step, and their versions, are listed in tools/README.rst.
 
 ## Documents
@@ -99,8 +99,10 @@ that run each step, and their versions, are listed in tools/README.rst.
 
 ## Results
 
-Each figure was measured on the RTL of this revision by the make target named beside it. doc/synthesis.rst gives
-the synthesis, layout, equivalence and gate-level runs in full.
+Each figure above the synthesis rows was measured on the RTL of this revision by the make target named beside it.
+The synthesis, layout, equivalence and gate-level rows are those of release 1.0 (commit 714ac40), before the drain
+sequencer and the bridge's quiesce and status ports were added, and were not run again on this revision.
+doc/synthesis.rst gives those runs in full.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -115,17 +117,22 @@ the synthesis, layout, equivalence and gate-level runs in full.
 | Host R beats per cycle, 32-byte reads back to back | no target | 1.000 for one host on four IDs, 0.250 each for four hosts, 0.333 for one host on one ID | `make test` (perf_small_reads) |
 | Reads held by the line table, at 22.4% memory W load | no target | 17.33% (705 of 4,067 reads) | `make test` (perf_read_held) |
 | Memory W utilization, 256-byte writes at offset 0xC0 | no target | 94.12% | `make test` (perf_unaligned) |
-| Lines and branches of `rtl/` | at least 90% each | 99.0% of lines, 98.8% of branches, every cover point and cover property reached, no waiver | `make coverage` |
-| Mutant rows killed or proved equivalent | every row | 28 killed, 2 proved equivalent, none waived | `make mutants`, `make mutant-equiv` |
+| Drain under full four-host write load, B after 300-800 ns: cycles from trigger to acknowledge and to done | no target | 475 and 721 cycles | `make test` (drain_load) |
+| Drain of an idle bridge: cycles from trigger to acknowledge and to done | no target | 4 and 250 cycles | `make test` (drain_idle) |
+| Lines and branches of `rtl/`, the drain sequencer included | at least 90% each | 99.1% of lines, 98.6% of branches, every cover point and cover property reached, no waiver | `make coverage` |
+| Mutant rows killed or proved equivalent | every row | 37 killed, 3 proved equivalent, none waived | `make mutants`, `make mutant-equiv` |
 | Proofs at 2 hosts, 2 groups, 8 trackers | pass | 4 unbounded, 1 bounded (depth 8), all pass | `make formal` |
-| Protocol models | no error, no deadlock | both pass | `make model` |
+| Protocol models | no error, no deadlock | flush and ordering-point models pass (release 1.0); the quiesce model passes, 7.7 million states | `make model` |
 | Worst setup slack at 1,876 ps, ASAP7 slow corner, after synthesis | no negative slack, 190 ps aimed for | +36 ps (+4 ps by the layout estimate), 321 endpoints under 190 ps | `make synth` |
 | Cells and area including RAM macros | none | 573,412 cells, 99,204 um2 | `make synth` |
 | Layout at WC and BC, unit by unit | every net routed, no router violation, no negative slack | all 7 units pass (worst WC setup +98 ps, worst BC hold +19 ps) | `make pnr` |
 | Routed netlist equal to the RTL | proved | all 7 units proved | `make pnr` (`make equiv`) |
 | Synthesized block at gate level | flush_record passes, control outputs known after reset | both pass | `make pnr` (`make gate`) |
 
-This revision is release 1.0. Every step above was run on its RTL: the CI targets on a clean clone with an empty
-home folder, and `make synth`, `make pnr` (one call), `make model` and `make mutant-equiv` by hand. The layout is
-made unit by unit, and the block was not laid out whole. 321 endpoints keep less than 190 ps of setup slack after
-synthesis, which is the one missed target. doc/known_issues.rst lists it with the weaknesses that remain.
+The bridge is at release 1.0, and this revision adds the drain sequencer and the bridge's quiesce and status ports
+to it. The CI targets were run on this revision on a clean clone with an empty home folder, and the quiesce model
+and the equivalence proof of mutant row 45 by hand. The other protocol models and the proofs of rows 02 and 30 were
+run for release 1.0, and the lines and rules they check have not changed since. The sequencer is not yet part of a
+release: it has no proofs, no cover points of its own in the test plan, no layout and no gate-level test, and the
+bridge units whose RTL changed have not been laid out again. doc/known_issues.rst lists these steps, the one missed
+target of release 1.0 (321 endpoints under 190 ps of setup slack after synthesis) and the weaknesses that remain.
