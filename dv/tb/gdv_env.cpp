@@ -977,31 +977,38 @@ bool Env::run_until(const std::function<bool()>& done, uint64_t timeout) {
 
 // firmware helpers
 
-ApbOpPtr Env::apb(uint16_t addr, bool write, uint32_t data) {
+ApbOpPtr Env::apb(uint16_t addr, bool write, uint32_t data) { return apb_submit(*firmware_apb, addr, write, data); }
+
+void Env::apb_write(uint16_t addr, uint32_t data) { apb_write_on(*firmware_apb, "APB", addr, data); }
+
+uint32_t Env::apb_read(uint16_t addr) { return apb_read_on(*firmware_apb, "APB", addr); }
+
+// one transfer on either APB requester, waited for, with PSLVERR as a failure
+ApbOpPtr Env::apb_submit(ApbMaster& master, uint16_t addr, bool write, uint32_t data) {
   auto op = std::make_shared<ApbOp>();
   op->addr = addr;
   op->write = write;
   op->wdata = data;
-  firmware_apb->submit(op);
+  master.submit(op);
   return op;
 }
 
-void Env::apb_write(uint16_t addr, uint32_t data) {
-  ApbOpPtr op = apb(addr, true, data);
+void Env::apb_write_on(ApbMaster& master, const char* port, uint16_t addr, uint32_t data) {
+  ApbOpPtr op = apb_submit(master, addr, true, data);
   if (!run_until([&] { return op->done; }, 1000)) {
-    if (error().empty()) fail("APB write to " + hex(addr) + " never completed");
+    if (error().empty()) fail(std::string(port) + " write to " + hex(addr) + " never completed");
     return;
   }
-  if (op->slverr) fail("APB write to " + hex(addr) + " got PSLVERR");
+  if (op->slverr) fail(std::string(port) + " write to " + hex(addr) + " got PSLVERR");
 }
 
-uint32_t Env::apb_read(uint16_t addr) {
-  ApbOpPtr op = apb(addr, false, 0);
+uint32_t Env::apb_read_on(ApbMaster& master, const char* port, uint16_t addr) {
+  ApbOpPtr op = apb_submit(master, addr, false, 0);
   if (!run_until([&] { return op->done; }, 1000)) {
-    if (error().empty()) fail("APB read of " + hex(addr) + " never completed");
+    if (error().empty()) fail(std::string(port) + " read of " + hex(addr) + " never completed");
     return 0;
   }
-  if (op->slverr) fail("APB read of " + hex(addr) + " got PSLVERR");
+  if (op->slverr) fail(std::string(port) + " read of " + hex(addr) + " got PSLVERR");
   return op->rdata;
 }
 
@@ -1021,32 +1028,12 @@ void Env::map_window(int index, int window, const WindowSetup& setup) {
 // drain sequencer helpers
 
 ApbOpPtr Env::drain_apb_op(uint8_t addr, bool write, uint32_t data) {
-  auto op = std::make_shared<ApbOp>();
-  op->addr = addr;
-  op->write = write;
-  op->wdata = data;
-  drain_apb->submit(op);
-  return op;
+  return apb_submit(*drain_apb, addr, write, data);
 }
 
-void Env::drain_write(uint8_t addr, uint32_t data) {
-  ApbOpPtr op = drain_apb_op(addr, true, data);
-  if (!run_until([&] { return op->done; }, 1000)) {
-    if (error().empty()) fail("drain APB write to " + hex(addr) + " never completed");
-    return;
-  }
-  if (op->slverr) fail("drain APB write to " + hex(addr) + " got PSLVERR");
-}
+void Env::drain_write(uint8_t addr, uint32_t data) { apb_write_on(*drain_apb, "drain APB", addr, data); }
 
-uint32_t Env::drain_read(uint8_t addr) {
-  ApbOpPtr op = drain_apb_op(addr, false, 0);
-  if (!run_until([&] { return op->done; }, 1000)) {
-    if (error().empty()) fail("drain APB read of " + hex(addr) + " never completed");
-    return 0;
-  }
-  if (op->slverr) fail("drain APB read of " + hex(addr) + " got PSLVERR");
-  return op->rdata;
-}
+uint32_t Env::drain_read(uint8_t addr) { return apb_read_on(*drain_apb, "drain APB", addr); }
 
 void Env::drain_configure(const DrainSetup& setup) {
   drain_write(GDV_DRAIN_REG_LOG_ID, setup.log_id);

@@ -209,6 +209,9 @@ class Env {
   void notify_drain();
   void agents_observe();
   void check_drain_rules();
+  ApbOpPtr apb_submit(ApbMaster& master, uint16_t addr, bool write, uint32_t data);
+  void apb_write_on(ApbMaster& master, const char* port, uint16_t addr, uint32_t data);
+  uint32_t apb_read_on(ApbMaster& master, const char* port, uint16_t addr);
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vgdv_tb_top> top_;
