@@ -38,8 +38,9 @@ of a release, because these steps of its closure have not been done:
      - ``make coverage`` counts the sequencer's RTL with the rest of ``rtl/``, and its checkers' cover properties, but
        has no cover points of the test plan for the sequencer's states, causes and statuses yet.
    * - Proofs
-     - No SymbiYosys proof covers the sequencer or the bridge's quiesce yet. Their properties are checked only as
-       concurrent assertions in simulation.
+     - The sequencer's done, request and trigger properties are proved (``make formal``), with DRAIN_FILTER,
+       DRAIN_LIMIT and LOG_LIMIT of 2 or less. No proof covers the bridge's quiesce yet, whose properties are checked
+       as concurrent assertions in simulation only.
    * - Synthesis, layout and gate level
      - ``make synth``, ``make pnr``, ``make equiv`` and ``make gate`` were not run on this revision. The sequencer has
        not been laid out, the bridge units whose RTL changed have not been laid out again, and no gate-level drain test

@@ -121,7 +121,7 @@ doc/synthesis.rst gives those runs in full.
 | Drain of an idle bridge: cycles from trigger to acknowledge and to done | no target | 4 and 250 cycles | `make test` (drain_idle) |
 | Lines and branches of `rtl/`, the drain sequencer included | at least 90% each | 99.1% of lines, 98.6% of branches, every cover point and cover property reached, no waiver | `make coverage` |
 | Mutant rows killed or proved equivalent | every row | 37 killed, 3 proved equivalent, none waived | `make mutants`, `make mutant-equiv` |
-| Proofs at 2 hosts, 2 groups, 8 trackers | pass | 4 unbounded, 1 bounded (depth 8), all pass | `make formal` |
+| Proofs at 2 hosts, 2 groups, 8 trackers | pass | bridge: 4 unbounded, 1 bounded (depth 8); drain sequencer: 2 unbounded; all pass | `make formal` |
 | Protocol models | no error, no deadlock | flush and ordering-point models pass (release 1.0); the quiesce model passes, 7.7 million states | `make model` |
 | Worst setup slack at 1,876 ps, ASAP7 slow corner, after synthesis | no negative slack, 190 ps aimed for | +36 ps (+4 ps by the layout estimate), 321 endpoints under 190 ps | `make synth` |
 | Cells and area including RAM macros | none | 573,412 cells, 99,204 um2 | `make synth` |
@@ -133,6 +133,6 @@ The bridge is at release 1.0, and this revision adds the drain sequencer and the
 to it. The CI targets were run on this revision on a clean clone with an empty home folder, and the quiesce model
 and the equivalence proof of mutant row 45 by hand. The other protocol models and the proofs of rows 02 and 30 were
 run for release 1.0, and the lines and rules they check have not changed since. The sequencer is not yet part of a
-release: it has no proofs, no cover points of its own in the test plan, no layout and no gate-level test, and the
-bridge units whose RTL changed have not been laid out again. doc/known_issues.rst lists these steps, the one missed
+release: the bridge's quiesce has no proof, the sequencer has no layout and no gate-level test, and the bridge
+units whose RTL changed have not been laid out again. doc/known_issues.rst lists these steps, the one missed
 target of release 1.0 (321 endpoints under 190 ps of setup slack after synthesis) and the weaknesses that remain.
