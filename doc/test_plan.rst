@@ -459,7 +459,8 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
    * - drain_timeout
      - A memory B held past DRAIN_LIMIT with a flush behind it: TIMEOUT, the trackers in the log, ``drain_ok`` low, and
        a late acknowledge that changes nothing. Then DRAIN_LIMIT 0, idle and with a write accepted in the request
-       cycle, which the log still shows.
+       cycle, which the log still shows. Last, DRAIN_LIMIT 1 to 8 on the idle bridge, one of which runs out in the
+       cycle the acknowledge rises and must time out.
    * - drain_rready_held
      - One host keeps RREADY low with its reads filling its read trackers and its writes behind them. The quiesce times
        out with that host's busy bit, and the other hosts' writes are in the snapshot.
@@ -581,6 +582,60 @@ Cover points
      - spad_same_cycle
    * - DB_SET and DB_CLR of one bit in one cycle (``db_set_clear_same_bit``)
      - doorbell_set_clear
+   * - Drain sequencer in IDLE (``drain_idle``)
+     - drain_idle
+   * - QUIESCE entered (``drain_quiesce``)
+     - drain_idle
+   * - GATHER entered (``drain_gather``)
+     - drain_idle
+   * - LOG entered (``drain_log``)
+     - drain_idle
+   * - DONE entered (``drain_done_state``)
+     - drain_idle
+   * - RELEASE entered (``drain_release``)
+     - drain_idle
+   * - Drain triggered by the power-fail warning alone (``cause_power_fail``)
+     - drain_log_ids, drain_load
+   * - Drain triggered by START alone (``cause_start``)
+     - drain_idle
+   * - Warning and START in one trigger cycle (``cause_both``)
+     - drain_trigger_collisions
+   * - Power-fail cause added after the trigger (``cause_power_fail_added``)
+     - drain_trigger_collisions
+   * - DRAIN_STATUS.DONE set (``status_done``)
+     - drain_idle
+   * - DRAIN_STATUS.TIMEOUT set (``quiesce_timeout``)
+     - drain_timeout, drain_rready_held
+   * - DRAIN_STATUS.LOG_ERR set (``log_error``)
+     - drain_log_slverr
+   * - DRAIN_STATUS.LOG_TIMEOUT set (``log_timeout``)
+     - drain_log_timeout
+   * - DRAIN_STATUS.PF_IGNORED set (``warning_ignored``)
+     - drain_pf_disabled
+   * - DRAIN_STATUS.GLITCH set (``warning_glitch``)
+     - drain_glitch
+   * - Clean drain reaching DONE (``drain_clean``)
+     - drain_idle, drain_load
+   * - Timed-out drain reaching DONE (``drain_timed_out``)
+     - drain_timeout, drain_rready_held
+   * - Logging disabled, DONE after GATHER (``log_disabled``)
+     - drain_log_disabled
+   * - RELEASE refused while the filtered warning is high (``release_refused_under_warning``)
+     - drain_log_ids, drain_release_race
+   * - Warning passing the filter between RELEASE and IDLE (``warning_in_release``)
+     - drain_release_race
+   * - Configuration write refused in a trigger cycle (``config_refused_at_trigger``)
+     - drain_trigger_collisions
+   * - Host AW or AR handshake in the cycle the request rises (``host_handshake_at_request``)
+     - drain_handshake_edge
+   * - Acknowledge in the cycle DRAIN_LIMIT runs out (``ack_at_drain_limit``)
+     - drain_timeout
+   * - Log burst waiting for an owed B of its AWID (``log_behind_owed_b``)
+     - drain_log_id_wrap
+   * - Late or unmatched log B dropped (``log_b_dropped``)
+     - drain_log_timeout
+   * - Reset during a drain (``reset_in_drain``)
+     - drain_reset
 
 Coverage
 --------

@@ -2,39 +2,53 @@ module gdv_drain_chk
   import gdv_pkg::*;
   import gdv_drain_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              rst_sync_n,
-    input logic                              apb_pready,
-    input logic                              drain_bridge_quiesce_req,
-    input logic                              bridge_drain_quiesce_ack,
-    input logic                              log_awvalid,
-    input logic                              log_awready,
-    input logic         [DRAIN_AXI_ID_W-1:0] log_awid,
-    input logic         [    MEM_ADDR_W-1:0] log_awaddr,
-    input logic                              log_wvalid,
-    input logic                              log_wready,
-    input logic         [    MEM_DATA_W-1:0] log_wdata,
-    input logic                              log_wlast,
-    input logic                              log_bvalid,
-    input logic                              log_bready,
-    input logic         [DRAIN_AXI_ID_W-1:0] log_bid,
-    input logic                              drain_done,
-    input logic                              drain_ok,
-    input logic                              drain_irq,
-    input logic                              trigger_pf_request,
-    input logic                              trigger_regs_glitch,
-    input logic                              trigger_regs_pf_ignored,
-    input logic         [DRAIN_GLITCH_W-1:0] trigger_regs_glitch_count,
-    input logic                              regs_seq_start,
-    input logic                              regs_seq_release,
-    input logic                              log_seq_b_valid,
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                rst_sync_n,
+    input logic                                apb_psel,
+    input logic                                apb_penable,
+    input logic                                apb_pwrite,
+    input logic         [DRAIN_APB_ADDR_W-1:0] apb_paddr,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the RELEASE bit is followed here
+    input logic         [      APB_DATA_W-1:0] apb_pwdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                apb_pready,
+    input logic                                apb_pslverr,
+    input logic                                drain_bridge_quiesce_req,
+    input logic                                bridge_drain_quiesce_ack,
+    input logic                                log_awvalid,
+    input logic                                log_awready,
+    input logic         [  DRAIN_AXI_ID_W-1:0] log_awid,
+    input logic         [      MEM_ADDR_W-1:0] log_awaddr,
+    input logic                                log_wvalid,
+    input logic                                log_wready,
+    input logic         [      MEM_DATA_W-1:0] log_wdata,
+    input logic                                log_wlast,
+    input logic                                log_bvalid,
+    input logic                                log_bready,
+    input logic         [  DRAIN_AXI_ID_W-1:0] log_bid,
+    input logic                                drain_done,
+    input logic                                drain_ok,
+    input logic                                drain_irq,
+    input logic                                trigger_pf_request,
+    input logic                                trigger_regs_glitch,
+    input logic                                trigger_regs_pf_ignored,
+    input logic         [  DRAIN_GLITCH_W-1:0] trigger_regs_glitch_count,
+    input logic                                regs_seq_start,
+    input logic                                regs_seq_release,
+    input logic                                log_seq_b_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the limits and the log enable are followed here
-    input drain_cfg_t                        regs_seq_cfg,
+    input drain_cfg_t                          regs_seq_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input drain_state_e                      seq_regs_state,
-    input logic         [  DRAIN_EVENTS-1:0] seq_regs_event
+    input drain_state_e                        seq_regs_state,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the power-fail cause is followed here
+    input drain_cause_t                        seq_regs_cause,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                seq_regs_clean,
+    input logic         [    DRAIN_EVENTS-1:0] seq_regs_event
 );
 
   // the raw reset also covers the first cycles of a simulation that starts in reset without an edge on it
@@ -46,6 +60,16 @@ module gdv_drain_chk
 
   assign idle    = (seq_regs_state == DRAIN_IDLE);
   assign trigger = idle && (trigger_pf_request || regs_seq_start);
+
+  // writes refused in their completing cycle
+  logic write_refused;
+  logic config_refused;
+  logic release_refused;
+
+  assign write_refused = apb_psel && apb_penable && apb_pwrite && apb_pready && apb_pslverr;
+  assign config_refused  = write_refused && (apb_paddr inside {DREG_CTRL, DREG_FILTER, DREG_LIMIT, DREG_LOG_LIMIT,
+                                                                DREG_LOG_ADDR_LO, DREG_LOG_ADDR_HI, DREG_LOG_ID});
+  assign release_refused = write_refused && (apb_paddr == DREG_CMD) && apb_pwdata[CMD_RELEASE];
 
   // log bursts followed from the ports. A burst is open until its aw and last w are taken, and its id owes a b
   // from the offer to the first b of that id once the burst is no longer open.
@@ -218,6 +242,12 @@ module gdv_drain_chk
   cover property (@(posedge clk) disable iff (reset) trigger && !trigger_pf_request && regs_seq_start);
   cause_both :
   cover property (@(posedge clk) disable iff (reset) trigger && trigger_pf_request && regs_seq_start);
+  cause_power_fail_added :
+  cover property (@(posedge clk) disable iff (reset)
+      (seq_regs_state inside {DRAIN_QUIESCE, DRAIN_GATHER, DRAIN_LOG}) && trigger_pf_request
+      && !seq_regs_cause.power_fail);
+  status_done :
+  cover property (@(posedge clk) disable iff (reset) seq_regs_event[EVENT_DONE]);
   quiesce_timeout :
   cover property (@(posedge clk) disable iff (reset) seq_regs_event[EVENT_TIMEOUT]);
   log_error :
@@ -226,6 +256,13 @@ module gdv_drain_chk
   cover property (@(posedge clk) disable iff (reset) seq_regs_event[EVENT_LOG_TIMEOUT]);
   drain_ok_high :
   cover property (@(posedge clk) disable iff (reset) $rose(drain_ok));
+  drain_clean :
+  cover property (@(posedge clk) disable iff (reset) $rose(drain_done) && seq_regs_clean);
+  drain_timed_out :
+  cover property (@(posedge clk) disable iff (reset) $rose(drain_done) && !seq_regs_clean);
+  log_disabled :
+  cover property (@(posedge clk) disable iff (reset)
+      (seq_regs_state == DRAIN_GATHER) ##1 (seq_regs_state == DRAIN_DONE));
   warning_glitch :
   cover property (@(posedge clk) disable iff (reset) trigger_regs_glitch);
   warning_ignored :
@@ -240,6 +277,25 @@ module gdv_drain_chk
   log_offer_after_owed_b :
   cover property (@(posedge clk) disable iff (reset)
       (seq_regs_state == DRAIN_LOG) && !offered_q && b_first && (log_bid == drain_id) ##1 offer);
+  log_b_dropped :
+  cover property (@(posedge clk) disable iff (reset) log_bvalid && !((seq_regs_state == DRAIN_LOG) && own_b));
+
+  // where requests meet
+  release_refused_under_warning :
+  cover property (@(posedge clk) disable iff (reset)
+      (seq_regs_state == DRAIN_DONE) && trigger_pf_request && release_refused);
+  warning_in_release :
+  cover property (@(posedge clk) disable iff (reset) (seq_regs_state == DRAIN_RELEASE) && trigger_pf_request);
+  config_refused_at_trigger :
+  cover property (@(posedge clk) disable iff (reset) trigger && config_refused);
+  ack_at_drain_limit :
+  cover property (@(posedge clk) disable iff (reset)
+      (seq_regs_state == DRAIN_QUIESCE) && bridge_drain_quiesce_ack
+      && (quiesce_cycles_q == DRAIN_TIME_W'(drain_limit_q)));
+
+  // The reset is sampled one cycle late, because the state is already back in IDLE at the first edge in reset.
+  reset_in_drain :
+  cover property (@(posedge clk) !reset && !idle ##1 reset);
 
 endmodule
 

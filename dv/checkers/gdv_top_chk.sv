@@ -13,6 +13,10 @@ module gdv_top_chk
     input drain_status_t                                    bridge_drain_status,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                             quiesce_held_q,
+    input logic          [   NUM_HOSTS-1:0]                 hin_awvalid,
+    input logic          [   NUM_HOSTS-1:0]                 hin_awready,
+    input logic          [   NUM_HOSTS-1:0]                 hin_arvalid,
+    input logic          [   NUM_HOSTS-1:0]                 hin_arready,
     input logic                                             mem_awvalid,
     input logic                                             mem_wvalid,
     input grp_state_t    [NUM_HOSTS-1:0][  NUM_GROUPS-1:0]  flush_regs_grp_state,
@@ -65,6 +69,10 @@ module gdv_top_chk
                                             quiesce_held_q && !writes_done);
 
   quiesce_acknowledged: cover property (@(posedge clk) disable iff (!rst_sync_n) $rose(bridge_drain_quiesce_ack));
+
+  host_handshake_at_request: cover property (@(posedge clk) disable iff (!rst_sync_n)
+                                             $rose(drain_bridge_quiesce_req) &&
+                                             |((hin_awvalid & hin_awready) | (hin_arvalid & hin_arready)));
 
   quiesce_abandoned: cover property (@(posedge clk) disable iff (!rst_sync_n)
                                      quiesce_held_q && !drain_bridge_quiesce_req && !bridge_drain_quiesce_ack);

@@ -984,6 +984,25 @@ std::string test_drain_timeout(TestRun& run, Env& env) {
   expect.busy = -1;
   if (!(result = check_log(drain.log, expect)).empty()) return "write in the request cycle: " + result;
   if (!(result = release(env)).empty()) return result;
+
+  // limits around the idle bridge's acknowledge time, so that one acknowledge rises in the cycle the limit runs out
+  env.run(200);
+  bool expiry_seen = false;
+  for (uint32_t limit = 1; limit <= 8; ++limit) {
+    env.drain_write(GDV_DRAIN_REG_LIMIT, limit);
+    setup.drain_limit = limit;
+    if (!(result = start_drain(env)).empty()) return result;
+    if (!env.wait_drain_done(5000)) return env.error();
+    drain = observed(env, setup);
+    const std::string name = "DRAIN_LIMIT " + std::to_string(limit) + ": ";
+    if (!env.drain.ack_seen) return name + "no acknowledge on an idle bridge";
+    const bool at_expiry = env.drain.ack_rise == drain.t0 + limit;
+    expiry_seen = expiry_seen || at_expiry;
+    if (at_expiry && drain.ok) return name + "drain_ok high with the acknowledge in the expiry cycle";
+    if (!(result = check_timing(env, drain, setup, drain.acked, 3 + limit)).empty()) return name + result;
+    if (!(result = release(env)).empty()) return name + result;
+  }
+  if (!expiry_seen) return "no acknowledge rose in the cycle DRAIN_LIMIT ran out, so the case was not reached";
   return finish(env);
 }
 
