@@ -479,7 +479,9 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
      - A log B with SLVERR sets LOG_ERR with ``drain_ok`` low, then a clean log.
    * - drain_log_timeout
      - A log B held past LOG_LIMIT and taken late, then a log AW held past LOG_LIMIT that a later drain waits for, past
-       its own limit, and a drain after that offers its burst in the cycle after the AW is taken.
+       its own limit, and a drain after that offers its burst in the cycle after the AW is taken. Last, seven drains
+       with the log B released around the end of LOG_LIMIT, one of which arrives in the cycle the limit runs out and
+       must be dropped.
    * - drain_log_id_wrap
      - A log B held while sixteen drains pass, so that the AWID wraps. The drain with the same AWID offers its burst
        only after that B (a counterexample of the quiesce model).
@@ -630,6 +632,8 @@ Cover points
      - drain_handshake_edge
    * - Acknowledge in the cycle DRAIN_LIMIT runs out (``ack_at_drain_limit``)
      - drain_timeout
+   * - Log B in the cycle LOG_LIMIT runs out (``log_b_at_log_limit``)
+     - drain_log_timeout
    * - Log burst waiting for an owed B of its AWID (``log_behind_owed_b``)
      - drain_log_id_wrap
    * - Late or unmatched log B dropped (``log_b_dropped``)

@@ -292,6 +292,9 @@ module gdv_drain_chk
   cover property (@(posedge clk) disable iff (reset)
       (seq_regs_state == DRAIN_QUIESCE) && bridge_drain_quiesce_ack
       && (quiesce_cycles_q == DRAIN_TIME_W'(drain_limit_q)));
+  log_b_at_log_limit :
+  cover property (@(posedge clk) disable iff (reset)
+      (seq_regs_state == DRAIN_LOG) && own_b && (log_cycles_q == DRAIN_TIME_W'(log_limit_q)));
 
   // The reset is sampled one cycle late, because the state is already back in IDLE at the first edge in reset.
   reset_in_drain :

@@ -1397,6 +1397,34 @@ std::string test_drain_log_timeout(TestRun& run, Env& env) {
   env.run(1000);
   if (env.drain.log_writes.size() != 3) return "the third log was written after its drain ended";
   if (!(result = release(env)).empty()) return result;
+
+  // log B released around the end of LOG_LIMIT, so that one arrives in the cycle the limit runs out
+  env.drain_write(GDV_DRAIN_REG_LOG_LIMIT, 1000);
+  setup.log_limit = 1000;
+  int64_t offset = 0;
+  env.fabric->log.hold_b = [&](const MemWrite&) {
+    return static_cast<int64_t>(env.cycle()) < static_cast<int64_t>(env.drain.log_offer + setup.log_limit) + offset;
+  };
+  bool expiry_seen = false;
+  uint32_t count = 4;
+  for (offset = -3; offset <= 3; ++offset) {
+    env.drain_write(GDV_DRAIN_REG_STATUS, 0x3F);
+    ++count;
+    if (!(result = start_drain(env)).empty()) return result;
+    if (!env.wait_drain_done(5000)) return env.error();
+    drain = observed(env, setup);
+    const std::string name = "B offset " + std::to_string(offset) + ": ";
+    if (!(result = check_timing(env, drain, setup, true, count)).empty()) return name + result;
+    env.run(20);
+    for (const MemWrite& response : env.drain.log_responses) {
+      if (response.id == (count & 0xF) && response.b_cycle == env.drain.log_offer + setup.log_limit) {
+        expiry_seen = true;
+        if (drain.ok) return name + "drain_ok high with the log B in the cycle LOG_LIMIT ran out";
+      }
+    }
+    if (!(result = release(env)).empty()) return name + result;
+  }
+  if (!expiry_seen) return "no log B arrived in the cycle LOG_LIMIT ran out, so the case was not reached";
   return finish(env);
 }
 
