@@ -34,9 +34,6 @@ of a release, because these steps of its closure have not been done:
 
    * - Step
      - State
-   * - Coverage
-     - The test plan has cover points for the sequencer's states, causes, statuses and special cases, except a log B
-       in the cycle LOG_LIMIT runs out. No drain test presents its B in that cycle, so the case has no cover point.
    * - Proofs
      - No SymbiYosys proof covers the sequencer or the bridge's quiesce yet. Their properties are checked only as
        concurrent assertions in simulation.

@@ -133,6 +133,6 @@ The bridge is at release 1.0, and this revision adds the drain sequencer and the
 to it. The CI targets were run on this revision on a clean clone with an empty home folder, and the quiesce model
 and the equivalence proof of mutant row 45 by hand. The other protocol models and the proofs of rows 02 and 30 were
 run for release 1.0, and the lines and rules they check have not changed since. The sequencer is not yet part of a
-release: it has no proofs, no layout and no gate-level test, no test reaches a log B at the end of LOG_LIMIT, and
-the bridge units whose RTL changed have not been laid out again. doc/known_issues.rst lists these steps, the one missed
+release: it has no proofs, no layout and no gate-level test, and the bridge units whose RTL changed have not been
+laid out again. doc/known_issues.rst lists these steps, the one missed
 target of release 1.0 (321 endpoints under 190 ps of setup slack after synthesis) and the weaknesses that remain.
