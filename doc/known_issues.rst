@@ -26,7 +26,7 @@ Drain sequencer not yet closed
 
 The drain sequencer and the bridge's quiesce and status ports are in this revision with their specification, their
 protocol model, their bound checkers, their top-level tests and ten mutant rows in CI. The sequencer is not yet part
-of a release, because these steps of its closure have not been done:
+of a release, because these steps of its closure are not finished:
 
 .. list-table::
    :header-rows: 1
@@ -34,9 +34,6 @@ of a release, because these steps of its closure have not been done:
 
    * - Step
      - State
-   * - Coverage
-     - ``make coverage`` counts the sequencer's RTL with the rest of ``rtl/``, and its checkers' cover properties, but
-       has no cover points of the test plan for the sequencer's states, causes and statuses yet.
    * - Proofs
      - The sequencer's done, request and trigger properties are proved (``make formal``), with DRAIN_FILTER,
        DRAIN_LIMIT and LOG_LIMIT of 2 or less. No proof covers the bridge's quiesce yet, whose properties are checked
