@@ -147,7 +147,8 @@ module gdv_drain_regs
         DREG_LOG_LIMIT: log_limit_q <= apb_pwdata[DRAIN_LIMIT_W-1:0];
         DREG_LOG_ADDR_LO: log_addr_q[ADDR_HI_LSB-1:DRAIN_LOG_ALIGN_LSB] <= apb_pwdata[APB_DATA_W-1:DRAIN_LOG_ALIGN_LSB];
         DREG_LOG_ADDR_HI: log_addr_q[MEM_ADDR_W-1:ADDR_HI_LSB] <= apb_pwdata[ADDR_HI_W-1:0];
-        default: log_id_q <= apb_pwdata;
+        DREG_LOG_ID: log_id_q <= apb_pwdata;
+        default: ;
       endcase
     end
   end
