@@ -119,7 +119,7 @@ doc/synthesis.rst gives those runs in full.
 | Memory W utilization, 256-byte writes at offset 0xC0 | no target | 94.12% | `make test` (perf_unaligned) |
 | Drain under full four-host write load, B after 300-800 ns: cycles from trigger to acknowledge and to done | no target | 475 and 721 cycles | `make test` (drain_load) |
 | Drain of an idle bridge: cycles from trigger to acknowledge and to done | no target | 4 and 250 cycles | `make test` (drain_idle) |
-| Lines and branches of `rtl/`, the drain sequencer included | at least 90% each | 99.1% of lines, 98.6% of branches, every cover point and cover property reached, no waiver | `make coverage` |
+| Lines and branches of `rtl/`, the drain sequencer included | at least 90% each | 99.0% of lines, 98.5% of branches, every cover point and cover property reached, no waiver | `make coverage` |
 | Mutant rows killed or proved equivalent | every row | 37 killed, 3 proved equivalent, none waived | `make mutants`, `make mutant-equiv` |
 | Proofs at 2 hosts, 2 groups, 8 trackers | pass | bridge: 4 unbounded, 1 bounded (depth 8); drain sequencer: 2 unbounded; all pass | `make formal` |
 | Protocol models | no error, no deadlock | flush and ordering-point models pass (release 1.0); the quiesce model passes, 7.7 million states | `make model` |
