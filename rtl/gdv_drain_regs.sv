@@ -63,19 +63,36 @@ module gdv_drain_regs
 
   // access phase
   logic                  apb_capture;
-  logic                  apb_access;
   logic                  apb_write;
-  logic                  ready_q;
-  logic                  write_q;
-  logic                  read_capture;
-  logic                  read_done_q;
+  logic                  access_error;
   logic [APB_DATA_W-1:0] read_data;
-  logic [APB_DATA_W-1:0] read_data_q;
 
-  // an access that waited through reset is captured once reset ends
-  assign apb_capture = apb_psel && !ready_q;
-  assign apb_access  = apb_psel && apb_penable;
-  assign apb_write   = apb_access && apb_pwrite && ready_q;
+  gdv_apb_access #(
+      .ADDR_W(DRAIN_APB_ADDR_W)
+  ) u_apb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .apb_psel      (apb_psel),
+      .apb_penable   (apb_penable),
+      .apb_pwrite    (apb_pwrite),
+      .apb_paddr     (apb_paddr),
+      .apb_pready    (apb_pready),
+      .apb_prdata    (apb_prdata),
+      .apb_pslverr   (apb_pslverr),
+      .apb_regs_setup(apb_capture),
+      .apb_regs_addr (addr_q),
+      .apb_regs_write(apb_write),
+      .regs_apb_rdata(read_data),
+      .regs_apb_error(access_error)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_error_q <= 1'b0;
+    end else if (apb_capture) begin
+      addr_error_q <= addr_error;
+    end
+  end
 
   // configuration is locked outside idle and in the cycle of a warning trigger
   logic config_addr;
@@ -108,6 +125,7 @@ module gdv_drain_regs
                     || (config_addr && config_locked)
                     || ((addr_q == DREG_CMD) && cmd_error);
   assign write_ok = apb_write && !write_error;
+  assign access_error = apb_write ? write_error : addr_error_q;
 
   // write strobes
   logic write_config;
@@ -230,37 +248,6 @@ module gdv_drain_regs
       default: read_data = '0;
     endcase
   end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_q      <= 1'b0;
-      read_done_q  <= 1'b0;
-      write_q      <= 1'b0;
-      addr_q       <= '0;
-      addr_error_q <= 1'b0;
-    end else begin
-      ready_q     <= apb_capture || (ready_q && apb_psel && !apb_pready);
-      read_done_q <= read_capture && apb_psel;
-      if (apb_capture) begin
-        write_q      <= apb_pwrite;
-        addr_q       <= apb_paddr;
-        addr_error_q <= addr_error;
-      end
-    end
-  end
-
-  // a read waits one cycle to drive prdata from a flop
-  assign read_capture = ready_q && !write_q && !read_done_q;
-
-  always_ff @(posedge clk) begin
-    if (read_capture) begin
-      read_data_q <= read_data;
-    end
-  end
-
-  assign apb_pready = ready_q && (write_q || read_done_q);
-  assign apb_prdata = read_done_q ? read_data_q : '0;
-  assign apb_pslverr = apb_pready && apb_access && (write_q ? write_error : addr_error_q);
 
   assign regs_trigger_filter = filter_q;
   assign regs_trigger_pf_enable = pf_enable_q;

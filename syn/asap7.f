@@ -3,6 +3,7 @@
 ../rtl/gdv_fifo.sv
 ../rtl/gdv_rr_arb.sv
 ../rtl/gdv_sched_queue.sv
+../rtl/gdv_apb_access.sv
 ../rtl/asap7/gdv_ram_1r1w_tiled.sv
 ../rtl/asap7/gdv_ram_1r1w.sv
 ../rtl/asap7/gdv_ram_sp_tiled.sv
