@@ -109,9 +109,6 @@ module gdv_regs_apb
   area_e                         area;
   field_e                        field;
   logic   [          HOST_W-1:0] area_host;
-  logic   [           WIN_W-1:0] area_window;
-  logic   [       OUT_WIN_W-1:0] area_out_window;
-  logic   [      SPAD_IDX_W-1:0] area_spad;
   logic   [AREG_HOST_SLOT_W-1:0] addr_host;
   logic   [       WIN_OFF_W-1:0] win_offset;
   logic   [      HOST_OFF_W-1:0] host_offset;
@@ -124,12 +121,9 @@ module gdv_regs_apb
   assign ctrl_offset = apb_paddr[CTRL_OFF_W-1:0];
 
   always_comb begin
-    area            = AREA_NONE;
-    field           = FIELD_NONE;
-    addr_host       = '0;
-    area_window     = apb_paddr[WIN_OFF_W+:WIN_W];
-    area_out_window = apb_paddr[OUT_OFF_W+:OUT_WIN_W];
-    area_spad       = apb_paddr[REG_WORD_LSB+:SPAD_IDX_W];
+    area      = AREA_NONE;
+    field     = FIELD_NONE;
+    addr_host = '0;
 
     // global registers
     if (apb_paddr == AREG_ID) begin
@@ -230,24 +224,42 @@ module gdv_regs_apb
 
   // access phase
   logic                                           apb_capture;
-  logic                                           apb_access;
   logic                                           apb_write;
+  // only the index bits are read, because the rest is decoded in the setup phase
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [APB_ADDR_W-1:0]                      addr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                           write_blocked;
   logic                                           size_bad;
   logic                                           write_error;
   logic                                           write_ok;
+  logic                                           access_error;
   logic                                           addr_error_q;
-  logic                                           ready_q;
-  logic                                           write_q;
-  logic                                           read_capture;
-  logic                                           read_done_q;
   logic     [APB_DATA_W-1:0]                      read_data;
-  logic     [APB_DATA_W-1:0]                      read_data_q;
 
-  // an access that waited through reset is captured once reset ends
-  assign apb_capture = apb_psel && !ready_q;
-  assign apb_access  = apb_psel && apb_penable;
-  assign apb_write   = apb_access && apb_pwrite && ready_q;
+  gdv_apb_access #(
+      .ADDR_W(APB_ADDR_W)
+  ) u_apb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .apb_psel      (apb_psel),
+      .apb_penable   (apb_penable),
+      .apb_pwrite    (apb_pwrite),
+      .apb_paddr     (apb_paddr),
+      .apb_pready    (apb_pready),
+      .apb_prdata    (apb_prdata),
+      .apb_pslverr   (apb_pslverr),
+      .apb_regs_setup(apb_capture),
+      .apb_regs_addr (addr_q),
+      .apb_regs_write(apb_write),
+      .regs_apb_rdata(read_data),
+      .regs_apb_error(access_error)
+  );
+
+  // window and scratchpad indices are plain address bits
+  assign area_window_q     = addr_q[WIN_OFF_W+:WIN_W];
+  assign area_out_window_q = addr_q[OUT_OFF_W+:OUT_WIN_W];
+  assign area_spad_q       = addr_q[REG_WORD_LSB+:SPAD_IDX_W];
 
   // window registers are locked while the window is enabled or still has traffic in flight
   always_comb begin
@@ -271,6 +283,7 @@ module gdv_regs_apb
 
   assign write_error = addr_error_q || (apb_pstrb != '1) || write_blocked || size_bad;
   assign write_ok = apb_write && !write_error;
+  assign access_error = apb_write ? write_error : addr_error_q;
 
   // write strobes
   logic                       write_drr;
@@ -565,49 +578,16 @@ module gdv_regs_apb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q      <= 1'b0;
-      read_done_q  <= 1'b0;
       addr_error_q <= 1'b0;
-    end else begin
-      ready_q <= apb_capture || (ready_q && apb_psel && !apb_pready);
-      read_done_q <= read_capture && apb_psel;
-      if (apb_capture) begin
-        addr_error_q <= (area == AREA_NONE);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_q           <= 1'b0;
-      area_q            <= AREA_NONE;
-      field_q           <= FIELD_NONE;
-      area_host_q       <= '0;
-      area_window_q     <= '0;
-      area_out_window_q <= '0;
-      area_spad_q       <= '0;
+      area_q       <= AREA_NONE;
+      field_q      <= FIELD_NONE;
+      area_host_q  <= '0;
     end else if (apb_capture) begin
-      write_q           <= apb_pwrite;
-      area_q            <= area;
-      field_q           <= field;
-      area_host_q       <= area_host;
-      area_window_q     <= area_window;
-      area_out_window_q <= area_out_window;
-      area_spad_q       <= area_spad;
+      addr_error_q <= (area == AREA_NONE);
+      area_q       <= area;
+      field_q      <= field;
+      area_host_q  <= area_host;
     end
   end
-
-  // a read waits one cycle to drive prdata from a flop
-  assign read_capture = ready_q && !write_q && !read_done_q;
-
-  always_ff @(posedge clk) begin
-    if (read_capture) begin
-      read_data_q <= read_data;
-    end
-  end
-
-  assign apb_pready  = ready_q && (write_q || read_done_q);
-  assign apb_prdata  = read_done_q ? read_data_q : '0;
-  assign apb_pslverr = apb_pready && apb_access && (write_q ? write_error : addr_error_q);
 
 endmodule

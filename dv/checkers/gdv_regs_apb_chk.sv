@@ -1,32 +1,16 @@
 module gdv_regs_apb_chk
   import gdv_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   write_ok,
-    input logic                                   write_error,
-    input logic                                   apb_write,
-    input logic                                   apb_psel,
-    input logic                                   apb_pwrite,
-    input logic [APB_ADDR_W-1:0]                  apb_paddr,
-    input logic                                   ready_q,
-    input logic                                   apb_pready,
-    input logic [ NUM_HOSTS-1:0][           31:0] fault_cnt_q,
-    input logic [ NUM_HOSTS-1:0][           31:0] fault_drop_cnt_q,
-    input logic [ NUM_HOSTS-1:0][           31:0] mem_err_cnt_q,
-    input logic [ NUM_HOSTS-1:0][NUM_WINDOWS-1:0] win_en_q
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  write_ok,
+    input logic                                  write_error,
+    input logic                                  apb_write,
+    input logic [NUM_HOSTS-1:0][           31:0] fault_cnt_q,
+    input logic [NUM_HOSTS-1:0][           31:0] fault_drop_cnt_q,
+    input logic [NUM_HOSTS-1:0][           31:0] mem_err_cnt_q,
+    input logic [NUM_HOSTS-1:0][NUM_WINDOWS-1:0] win_en_q
 );
-
-  // writes use the decode taken in the setup phase
-  assert property (@(posedge clk) disable iff (!rst_n) ready_q && apb_psel |-> $stable(
-      apb_paddr
-  ) && $stable(
-      apb_pwrite
-  ));
-
-  // a read completes after exactly one wait state
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ready_q && apb_psel && !apb_pready |=> apb_pready);
 
   // a refused write has no effect
   assert property (@(posedge clk) disable iff (!rst_n) write_ok |-> apb_write && !write_error);
