@@ -59,7 +59,7 @@ module gdv_drain_log
       step_q <= '0;
     end else if (seq_log_gather && !gather_last) begin
       step_q <= step_q + 1'b1;
-    end else begin
+    end else if (gather_last) begin
       step_q <= '0;
     end
   end

@@ -138,8 +138,8 @@ module gdv_drain_seq
     end
   end
 
-  // configuration and count of this drain. The next count is formed a cycle ahead so that the trigger only
-  // selects it, which holds because two triggers are never in consecutive cycles.
+  // configuration and count of this drain. The next count is kept beside the count so that the trigger only
+  // selects it.
   logic [DRAIN_COUNT_W-1:0] count_next_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -155,8 +155,8 @@ module gdv_drain_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_next_q <= DRAIN_COUNT_W'(1);
-    end else begin
-      count_next_q <= count_q + 1'b1;
+    end else if (trigger) begin
+      count_next_q <= count_next_q + 1'b1;
     end
   end
 
@@ -179,9 +179,8 @@ module gdv_drain_seq
     end
   end
 
-  // one down-counter serves the quiesce limit and then the log limit. It runs in every cycle without a load, and
-  // its end is registered beside it, to keep the state decode and the zero detect out of the borrow chain. Only
-  // quiesce and log read it.
+  // one down-counter serves the quiesce limit and then the log limit. It runs only in quiesce and log, which
+  // alone read it, and its end is registered beside it to keep the zero detect out of the borrow chain.
   logic [DRAIN_LIMIT_W-1:0] remaining_next;
 
   assign remaining_next = remaining_q - 1'b1;
@@ -196,7 +195,7 @@ module gdv_drain_seq
     end else if (log_start) begin
       remaining_q <= cfg_q.log_limit;
       expired_q   <= (cfg_q.log_limit == '0);
-    end else begin
+    end else if (quiescing || logging) begin
       remaining_q <= remaining_next;
       expired_q   <= (remaining_q == DRAIN_LIMIT_W'(1));
     end
