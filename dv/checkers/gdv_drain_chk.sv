@@ -168,6 +168,9 @@ module gdv_drain_chk
                       && !apb_pready && !drain_done && !drain_ok && !drain_irq);
   assert property (@(posedge clk) rst_sync_n |-> log_bready);
 
+  // log responses are taken in every cycle out of reset
+  assert property (@(posedge clk) disable iff (reset) log_bready);
+
   // log address and data held until taken
   assert property (@(posedge clk) disable iff (reset) log_awvalid && !log_awready |=> log_awvalid && $stable(
       log_awid
