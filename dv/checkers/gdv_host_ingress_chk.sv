@@ -44,6 +44,9 @@ module gdv_host_ingress_chk
     input logic     [        WIN_W-1:0]                  lookup_busy_window,
     input logic                                          lookup_busy_two,
     input logic     [  NUM_WINDOWS-1:0][WIN_COUNT_W-1:0] win_count,
+    input logic                                          win_inc,
+    input logic     [        WIN_W-1:0]                  win_inc_window,
+    input logic                                          win_inc_two,
     input logic     [  RD_CREDIT_W-1:0]                  rd_credit,
     input logic                                          wpath_beat_last,
     input logic                                          wpath_place,
@@ -140,11 +143,11 @@ module gdv_host_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    lookup_busy_inc |-> regs_ingress_win_cfg[lookup_busy_window].en);
 
-  // window counts never wrap
+  // window counts never wrap, with the lookup's increment added a cycle late
   for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_window
     int unsigned add;
     int unsigned sub;
-    assign add = (lookup_busy_inc && (lookup_busy_window == WIN_W'(w))) ? (lookup_busy_two ? 2 : 1) : 0;
+    assign add = (win_inc && (win_inc_window == WIN_W'(w))) ? (win_inc_two ? 2 : 1) : 0;
     assign sub = ((tracker_ingress_win_dec_valid && (tracker_ingress_win_dec_window == WIN_W'(w))) ? 1 : 0) +
         ((route_ingress_win_dec_valid && (route_ingress_win_dec_window == WIN_W'(w))) ? 1 : 0);
 
@@ -253,6 +256,9 @@ endmodule
 bind gdv_host_ingress gdv_host_ingress_chk u_chk (
     .*,
     .win_count         (u_win_busy.count_q),
+    .win_inc           (u_win_busy.inc_q),
+    .win_inc_window    (u_win_busy.inc_window_q),
+    .win_inc_two       (u_win_busy.inc_two_q),
     .rd_credit         (u_accept.rd_credit_q),
     .wpath_beat_last   (u_wpath.beat_last),
     .wpath_place       (u_wpath.place),
