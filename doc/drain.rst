@@ -99,7 +99,8 @@ Ports
      - Interrupt to firmware, a level
 
 The log port is a second write master into the fabric. Its ordering and its rule for B on persistent writes are those
-of the bridge's memory port. ``log_bready`` is high whenever the sequencer is out of reset.
+of the bridge's memory port. ``log_bready`` stays low for one cycle longer than the other READY outputs
+after a reset, as ``mem_bready`` does at the bridge's memory port, and is then high until the next reset.
 
 Sequence
 --------

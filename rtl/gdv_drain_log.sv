@@ -289,7 +289,20 @@ module gdv_drain_log
     end
   end
 
-  // response, the first b of this drain's id once its burst has been accepted
+  // response, ready from a register of its own, so that no reset net reaches the port
+  logic bready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bready_q <= 1'b0;
+    end else begin
+      bready_q <= 1'b1;
+    end
+  end
+
+  assign log_bready = bready_q;
+
+  // the first b of this drain's id once its burst has been accepted
   logic burst_accepted;
 
   assign burst_accepted      = offered_q && !channels_busy;
@@ -309,7 +322,5 @@ module gdv_drain_log
   assign log_wstrb           = '1;
   assign log_wlast           = w_last_q;
 
-  // ready from the first cycle out of reset, taken from the synchronized reset, which is a register
-  assign log_bready          = rst_n;
 
 endmodule

@@ -166,10 +166,10 @@ module gdv_drain_chk
   assert property (@(posedge clk)
       reset [* 2] |-> !drain_bridge_quiesce_req && !log_awvalid && !log_wvalid && !log_bready
                       && !apb_pready && !drain_done && !drain_ok && !drain_irq);
-  assert property (@(posedge clk) rst_sync_n |-> log_bready);
 
-  // log responses are taken in every cycle out of reset
-  assert property (@(posedge clk) disable iff (reset) log_bready);
+  // log responses are taken in every cycle out of reset but the first, whose ready is still low
+  assert property (@(posedge clk) disable iff (reset) $past(rst_sync_n) |-> log_bready);
+  assert property (@(posedge clk) disable iff (reset) !$past(rst_sync_n) |-> !log_bready);
 
   // log address and data held until taken
   assert property (@(posedge clk) disable iff (reset) log_awvalid && !log_awready |=> log_awvalid && $stable(
