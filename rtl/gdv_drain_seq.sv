@@ -34,7 +34,7 @@ module gdv_drain_seq
   drain_state_e                     state_d;
   logic                             request_q;
   drain_cfg_t                       cfg_q;
-  logic         [DRAIN_LIMIT_W-1:0] remaining_q;
+  logic         [DRAIN_LIMIT_W-1:0] remaining_inv_q;
   logic                             expired_q;
   logic         [ DRAIN_TIME_W-1:0] elapsed_q;
   logic         [DRAIN_COUNT_W-1:0] count_q;
@@ -179,25 +179,27 @@ module gdv_drain_seq
     end
   end
 
-  // one down-counter serves the quiesce limit and then the log limit. It runs only in quiesce and log, which
-  // alone read it, and its end is registered beside it to keep the zero detect out of the borrow chain.
-  logic [DRAIN_LIMIT_W-1:0] remaining_next;
+  // one counter serves the quiesce limit and then the log limit, and runs only in quiesce and log, which alone read
+  // it. It holds the complement of the cycles left and counts up, because an enabled decrement is built as a full
+  // adder chain that misses the clock, while an enabled increment is not. Its end is registered beside it to keep
+  // the compare out of the carry chain.
+  logic [DRAIN_LIMIT_W-1:0] remaining_inv_next;
 
-  assign remaining_next = remaining_q - 1'b1;
+  assign remaining_inv_next = remaining_inv_q + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      remaining_q <= '0;
-      expired_q   <= 1'b0;
+      remaining_inv_q <= '1;
+      expired_q       <= 1'b0;
     end else if (trigger) begin
-      remaining_q <= regs_seq_cfg.drain_limit;
-      expired_q   <= (regs_seq_cfg.drain_limit == '0);
+      remaining_inv_q <= ~regs_seq_cfg.drain_limit;
+      expired_q       <= (regs_seq_cfg.drain_limit == '0);
     end else if (log_start) begin
-      remaining_q <= cfg_q.log_limit;
-      expired_q   <= (cfg_q.log_limit == '0);
+      remaining_inv_q <= ~cfg_q.log_limit;
+      expired_q       <= (cfg_q.log_limit == '0);
     end else if (quiescing || logging) begin
-      remaining_q <= remaining_next;
-      expired_q   <= (remaining_q == DRAIN_LIMIT_W'(1));
+      remaining_inv_q <= remaining_inv_next;
+      expired_q       <= (remaining_inv_q == ~DRAIN_LIMIT_W'(1));
     end
   end
 
