@@ -1,10 +1,10 @@
 [gold]
-read_slang gdv_pkg.sv gdv_reset_sync.sv gdv_drain_pkg.sv gdv_sync.sv gdv_drain_trigger.sv gdv_drain_seq.sv gdv_drain_log.sv gdv_drain_regs.sv gdv_drain.sv --top gdv_drain
+read_slang gdv_pkg.sv gdv_reset_sync.sv gdv_apb_access.sv gdv_drain_pkg.sv gdv_sync.sv gdv_drain_trigger.sv gdv_drain_seq.sv gdv_drain_log.sv gdv_drain_regs.sv gdv_drain.sv --top gdv_drain
 prep -top gdv_drain
 flatten
 
 [gate]
-read_slang gdv_pkg.sv gdv_reset_sync.sv gdv_drain_pkg.sv gdv_sync.sv gdv_drain_trigger.sv gdv_drain_seq_mutant.sv gdv_drain_log.sv gdv_drain_regs.sv gdv_drain.sv --top gdv_drain
+read_slang gdv_pkg.sv gdv_reset_sync.sv gdv_apb_access.sv gdv_drain_pkg.sv gdv_sync.sv gdv_drain_trigger.sv gdv_drain_seq_mutant.sv gdv_drain_log.sv gdv_drain_regs.sv gdv_drain.sv --top gdv_drain
 prep -top gdv_drain
 flatten
 
