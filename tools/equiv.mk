@@ -2,12 +2,16 @@
 EQUIV_DEFAULT_GOAL := $(.DEFAULT_GOAL)
 
 EQUIV_TOOL ?= eqcheck
-EQUIV_UNITS ?= gdv_host_ingress gdv_wr_tracker gdv_flush gdv_mem_sched gdv_resp_route gdv_outbound gdv_regs
+EQUIV_UNITS ?= gdv_host_ingress gdv_wr_tracker gdv_flush gdv_mem_sched gdv_resp_route gdv_outbound gdv_regs gdv_drain
 EQUIV_OUT ?= $(BUILD)/equiv
 EQUIV_THREADS ?= 4
 # units proved at once
 EQUIV_JOBS ?= 2
 EQUIV_WALL ?= 3600
+# Units that hold a reset synchronizer are proved register by register. With free registers the checker finds
+# no partner for the synchronizer register that drives the clears and stops at its control rule. The cells keep
+# their state on QN, so either polarity is allowed, and the controls must be plain.
+EQUIV_PAIRED_UNITS ?= gdv_drain
 EQUIV_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 
 # unit=path pairs of routed netlists, and unit=folder pairs of the stages of their synthesis
@@ -55,7 +59,7 @@ equiv-unit:
 	@cp $(SYNTH_LIST) $(EQUIV_LIST)
 	@if [ -z "$(EQUIV_NETLIST)" ]; then \
 	  echo "equiv: synthesizing $(EQUIV_UNIT), log in $(EQUIV_DIR)/synth/synth.log"; \
-	  $(MAKE) --no-print-directory synth SYNTH_TOP=$(EQUIV_UNIT) SYNTH_LIST=$(EQUIV_LIST) SYNTH_OUT=$(EQUIV_DIR)/synth \
+	  $(MAKE) --no-print-directory synth-top SYNTH_TOP=$(EQUIV_UNIT) SYNTH_LIST=$(EQUIV_LIST) SYNTH_OUT=$(EQUIV_DIR)/synth \
 	    SYNTH_STAGES=$(EQUIV_DIR)/synth/stages SYNTH_SAME_POLARITY=1 SYNTH_THREADS=$(EQUIV_THREADS) \
 	    > $(EQUIV_DIR)/synth.out 2>&1 || { tail -n 5 $(EQUIV_DIR)/synth.out; \
 	    echo "FAIL equiv $(EQUIV_UNIT): synthesis failed" > $(EQUIV_OUT)/results/$(EQUIV_UNIT).txt; exit 1; }; \
@@ -87,7 +91,11 @@ equiv-unit:
 	  echo "verilog_design1_top: '$(EQUIV_UNIT)'"; \
 	  echo "verilog_design2_top: '$(EQUIV_UNIT)'"; \
 	  echo "liberty_files: [$$(for lib in $(EQUIV_LIBS); do printf "'%s', " $$lib; done | sed 's/, $$//')]"; \
-	  echo "mode: replace"; \
+	  if [ -n "$(filter $(EQUIV_UNIT),$(EQUIV_PAIRED_UNITS))" ]; then \
+	    echo "registers: paired"; echo "polarity: either"; echo "controls: plain"; \
+	  else \
+	    echo "mode: replace"; \
+	  fi; \
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \

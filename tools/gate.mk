@@ -5,13 +5,22 @@ GATE_SIM ?= poppy sim
 GATE_VERILATE ?= $(SIM_VERILATE)
 GATE_OUT ?= $(BUILD)/gate
 GATE_JOBS ?= 4
-GATE_TEST ?= flush_record
+# a bridge test, and a drain test that takes the quiesce, the log write and done
+GATE_TESTS ?= flush_record drain_load
 GATE_SEED ?= 1
 GATE_TIMEOUT ?= 3600
 
-# the synthesized whole block; without a path it is synthesized here
+# the synthesized bridge and drain sequencer; a top without a path is synthesized here
 GATE_NETLIST ?=
-GATE_NETLIST_USED = $(if $(GATE_NETLIST),$(GATE_NETLIST),$(GATE_OUT)/synth/gdv_top.v)
+GATE_DRAIN_NETLIST ?=
+GATE_NETLIST_USED = $(if $(GATE_NETLIST),$(GATE_NETLIST),$(GATE_OUT)/synth/gdv_top/gdv_top.v)
+GATE_DRAIN_SOURCE = $(if $(GATE_DRAIN_NETLIST),$(GATE_DRAIN_NETLIST),$(GATE_OUT)/synth/gdv_drain/gdv_drain.v)
+GATE_SYNTH_TOPS = $(if $(GATE_NETLIST),,gdv_top) $(if $(GATE_DRAIN_NETLIST),,gdv_drain)
+
+# copy of the sequencer netlist in which a module that the bridge netlist also holds (the reset synchronizer)
+# takes a name of its own, because the two were synthesized apart and may differ at their ports
+GATE_DRAIN_USED = $(GATE_OUT)/netlist/gdv_drain.v
+GATE_PACKAGES := rtl/gdv_pkg.sv rtl/gdv_drain_pkg.sv
 
 # functional cell models without timing, and the macro models
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -33,22 +42,32 @@ gate:
 	  $(MAKE) --no-print-directory gate-test || status=1; \
 	fi; \
 	cat $(GATE_RESULTS)/*.txt 2>/dev/null; \
-	[ $$(cat $(GATE_RESULTS)/*.txt 2>/dev/null | grep -c '^PASS') -eq 2 ] || status=1; \
+	[ $$(cat $(GATE_RESULTS)/*.txt 2>/dev/null | grep -c '^PASS') -eq $(words reset $(GATE_TESTS)) ] || status=1; \
 	exit $$status
 
 gate-netlist:
 	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
 	@for file in $(GATE_CELLS); do test -f $$file || { echo "gate: missing cell model $$file"; exit 1; }; done
 	@test -n "$(GATE_MACROS)" || { echo "gate: no macro models in dv/macros"; exit 1; }
-	@if [ -z "$(GATE_NETLIST)" ]; then \
-	  echo "gate: synthesizing gdv_top, log in $(GATE_OUT)/synth/synth.log"; \
+	@mkdir -p $(GATE_OUT)
+	@for top in $(GATE_SYNTH_TOPS); do \
+	  echo "gate: synthesizing $$top, log in $(GATE_OUT)/synth/$$top/synth.log"; \
 	  start=$$(date +%s); \
-	  $(MAKE) --no-print-directory synth SYNTH_TOP=gdv_top SYNTH_OUT=$(GATE_OUT)/synth > $(GATE_OUT)/synth.out 2>&1 \
-	    || { tail -n 5 $(GATE_OUT)/synth.out; echo "gate: synthesis failed"; exit 1; }; \
-	  echo "gate: synthesis took $$(( $$(date +%s) - start )) s"; \
-	else \
-	  test -s "$(GATE_NETLIST)" || { echo "gate: no netlist $(GATE_NETLIST)"; exit 1; }; \
-	fi
+	  $(MAKE) --no-print-directory synth-top SYNTH_TOP=$$top SYNTH_OUT=$(GATE_OUT)/synth/$$top \
+	    > $(GATE_OUT)/synth.$$top.out 2>&1 \
+	    || { tail -n 5 $(GATE_OUT)/synth.$$top.out; echo "gate: synthesis of $$top failed"; exit 1; }; \
+	  echo "gate: synthesis of $$top took $$(( $$(date +%s) - start )) s"; \
+	done
+	@for file in $(GATE_NETLIST_USED) $(GATE_DRAIN_SOURCE); do \
+	  test -s $$file || { echo "gate: no netlist $$file"; exit 1; }; \
+	done
+	@mkdir -p $(dir $(GATE_DRAIN_USED))
+	@sed -n 's/^module \([A-Za-z_][A-Za-z0-9_]*\).*/\1/p' $(GATE_NETLIST_USED) > $(dir $(GATE_DRAIN_USED))bridge_modules.txt
+	@shared=$$(sed -n 's/^module \([A-Za-z_][A-Za-z0-9_]*\).*/\1/p' $(GATE_DRAIN_SOURCE) | grep -v -x gdv_drain \
+	  | grep -x -F -f $(dir $(GATE_DRAIN_USED))bridge_modules.txt || true); \
+	script=; for module in $$shared; do script="$$script s/\\<$$module\\>/$${module}_drain/g;"; done; \
+	sed -e "$$script" $(GATE_DRAIN_SOURCE) > $(GATE_DRAIN_USED); \
+	echo "gate: renamed in the sequencer netlist: $${shared:-none}"
 
 # four-state run from unknown register values through reset
 gate-reset:
@@ -56,7 +75,8 @@ gate-reset:
 	@echo "gate: reset from unknown values, log in $(GATE_OUT)/reset/sim.log"
 	@start=$$(date +%s); \
 	timeout -k 30 $(GATE_TIMEOUT) $(GATE_SIM) -nospecify --timescale 1ns/1ps $(GATE_CELLS) $(GATE_MACROS) \
-	  rtl/gdv_pkg.sv $(GATE_NETLIST_USED) dv/gate/tb_gdv_gate_reset.sv --top tb_gdv_gate_reset --seed $(GATE_SEED) \
+	  $(GATE_PACKAGES) $(GATE_NETLIST_USED) $(GATE_DRAIN_USED) dv/gate/tb_gdv_gate_reset.sv \
+	  --top tb_gdv_gate_reset --seed $(GATE_SEED) \
 	  --build-threads $(GATE_JOBS) > $(GATE_OUT)/reset/sim.log 2>&1; \
 	status=$$?; wall=$$(( $$(date +%s) - start )); \
 	if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(GATE_OUT)/reset/sim.log; then \
@@ -67,33 +87,36 @@ gate-reset:
 	echo "$$line" > $(GATE_RESULTS)/reset.txt; echo "$$line"; \
 	case $$line in PASS*) ;; *) exit 1 ;; esac
 
-# the c++ harness around the netlist, which keeps the ports of gdv_top, with the drain sequencer as rtl beside it.
-# The netlist comes first, so that its modules stand where a common unit has the same name.
+# the c++ harness around the two netlists, which keep the ports of gdv_top and gdv_drain, so the testbench top
+# takes them as it takes the rtl. Only the packages come from rtl/.
 gate-test:
 	@mkdir -p $(GATE_HARNESS) $(GATE_RESULTS)
-	@echo "FAIL gate_$(GATE_TEST): did not finish" > $(GATE_RESULTS)/test.txt
+	@for test in $(GATE_TESTS); do echo "FAIL gate_$$test: did not finish" > $(GATE_RESULTS)/test_$$test.txt; done
 	@echo "gate: building the harness, log in $(GATE_OUT)/harness/build.log"
 	@start=$$(date +%s); \
 	{ $(GATE_VERILATE) --cc --exe -j $(GATE_JOBS) --x-initial unique --x-assign unique -Wno-fatal \
-	    $(GATE_CELLS) $(GATE_MACROS) $(GATE_NETLIST_USED) -F rtl/common.f -F rtl/drain.f dv/tb/gdv_tb_top.sv \
+	    $(GATE_CELLS) $(GATE_MACROS) $(GATE_PACKAGES) $(GATE_NETLIST_USED) $(GATE_DRAIN_USED) dv/tb/gdv_tb_top.sv \
 	    --top-module gdv_tb_top -CFLAGS "-std=c++17 -O1 $(TB_DEFINES) -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model" \
 	    -Mdir $(GATE_HARNESS) -o Vgdv_tb_top $(abspath $(TB_SOURCES) $(MODEL_SOURCES)) \
 	  && $(MAKE) -C $(GATE_HARNESS) -f Vgdv_tb_top.mk -j $(GATE_JOBS) OPT_FAST=-O1 OPT_SLOW=-O0 Vgdv_tb_top; \
 	} > $(GATE_OUT)/harness/build.log 2>&1 \
 	  || { tail -n 5 $(GATE_OUT)/harness/build.log; \
-	  echo "FAIL gate_$(GATE_TEST): the harness did not build" > $(GATE_RESULTS)/test.txt; exit 1; }; \
+	  for test in $(GATE_TESTS); do echo "FAIL gate_$$test: the harness did not build" > $(GATE_RESULTS)/test_$$test.txt; done; \
+	  exit 1; }; \
 	echo "gate: the harness took $$(( $$(date +%s) - start )) s to build"
-	@start=$$(date +%s); \
-	python3 dv/tb/run_tests.py --binary $(GATE_HARNESS)/Vgdv_tb_top --cases dv/tests/cases/regression.list \
-	  --only $(GATE_TEST) --jobs 1 --timeout $(GATE_TIMEOUT) --log-dir $(GATE_OUT)/harness/logs \
-	  --results $(GATE_OUT)/harness/results.txt > $(GATE_OUT)/harness/run.log 2>&1; \
-	status=$$?; wall=$$(( $$(date +%s) - start )); \
-	if [ $$status -eq 0 ] && grep -q "^PASS $(GATE_TEST)" $(GATE_OUT)/harness/results.txt; then \
-	  line="PASS gate_$(GATE_TEST) wall_s=$$wall"; \
-	else \
-	  line="FAIL gate_$(GATE_TEST) wall_s=$$wall: $$(grep -m 1 -v '^PASS' $(GATE_OUT)/harness/results.txt 2>/dev/null)"; \
-	fi; \
-	echo "$$line" > $(GATE_RESULTS)/test.txt; echo "$$line"; \
-	case $$line in PASS*) ;; *) exit 1 ;; esac
+	@status=0; for test in $(GATE_TESTS); do \
+	  start=$$(date +%s); \
+	  python3 dv/tb/run_tests.py --binary $(GATE_HARNESS)/Vgdv_tb_top --cases dv/tests/cases/regression.list \
+	    --only $$test --jobs 1 --timeout $(GATE_TIMEOUT) --log-dir $(GATE_OUT)/harness/logs \
+	    --results $(GATE_OUT)/harness/results_$$test.txt > $(GATE_OUT)/harness/run_$$test.log 2>&1; \
+	  code=$$?; wall=$$(( $$(date +%s) - start )); \
+	  if [ $$code -eq 0 ] && grep -q "^PASS $$test " $(GATE_OUT)/harness/results_$$test.txt; then \
+	    line="PASS gate_$$test wall_s=$$wall"; \
+	  else \
+	    line="FAIL gate_$$test wall_s=$$wall: $$(grep -m 1 -v '^PASS' $(GATE_OUT)/harness/results_$$test.txt 2>/dev/null)"; \
+	    status=1; \
+	  fi; \
+	  echo "$$line" > $(GATE_RESULTS)/test_$$test.txt; echo "$$line"; \
+	done; exit $$status
 
 .DEFAULT_GOAL := $(GATE_DEFAULT_GOAL)

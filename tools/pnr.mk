@@ -4,8 +4,9 @@ PNR_DEFAULT_GOAL := $(.DEFAULT_GOAL)
 PNR_TOOL ?= /usr/local/bin/laypnr
 PNR_CONFIG := syn/config.mk
 PNR_OUT ?= build/pnr
-# unit by unit, because the whole block is too slow for the hour each run is given, longest first
-PNR_UNITS ?= gdv_resp_route gdv_regs gdv_wr_tracker gdv_outbound gdv_mem_sched gdv_host_ingress gdv_flush
+# unit by unit, because the whole block is too slow for the hour each run is given, longest first, then the drain
+# sequencer whole. A release can name just the units whose rtl changed.
+PNR_UNITS ?= gdv_resp_route gdv_regs gdv_wr_tracker gdv_outbound gdv_mem_sched gdv_host_ingress gdv_flush gdv_drain
 PNR_CORES ?= 3
 PNR_JOBS ?= 3
 PNR_LIMIT ?= 3600
@@ -30,7 +31,7 @@ $(addprefix pnr-unit-,$(PNR_UNITS)): pnr-unit-%:
 	@$(MAKE) --no-print-directory pnr-unit PNR_UNIT=$*
 
 pnr-unit:
-	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(PNR_UNIT) SYNTH_OUT=$(PNR_OUT)/$(PNR_UNIT)/synth \
+	@$(MAKE) --no-print-directory synth-top SYNTH_TOP=$(PNR_UNIT) SYNTH_OUT=$(PNR_OUT)/$(PNR_UNIT)/synth \
 	  SYNTH_STAGES=$(PNR_OUT)/$(PNR_UNIT)/synth/stages SYNTH_SAME_POLARITY=1 SYNTH_THREADS=$(PNR_CORES)
 	@$(MAKE) --no-print-directory -f tools/pnr.mk pnr-layout PNR_UNIT=$(PNR_UNIT)
 

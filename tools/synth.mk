@@ -2,10 +2,13 @@
 SYNTH_DEFAULT_GOAL := $(.DEFAULT_GOAL)
 
 SYNTH_TOOL ?= gatesyn
+# make synth takes every top below, each into its own folder of SYNTH_DIR; synth-top takes SYNTH_TOP alone
+SYNTH_TOPS ?= gdv_top gdv_drain
+SYNTH_DIR ?= build/synth
 SYNTH_TOP := gdv_top
 SYNTH_LIST := syn/asap7.f
 SYNTH_SDC := syn/gdv.sdc
-SYNTH_OUT := build/synth
+SYNTH_OUT := $(SYNTH_DIR)/$(SYNTH_TOP)
 SYNTH_THREADS ?= $(shell nproc)
 
 # slow corner, rvt cells, the macros last because the first library sets the time unit
@@ -31,9 +34,14 @@ SYNTH_CHECK_MACROS ?= $(if $(filter gdv_top,$(SYNTH_TOP)),$(SYNTH_MACRO_LIBS))
 
 SYNTH_REPORTS := slack.rpt paths.rpt endpoints.rpt margin.rpt groups.rpt estimate.rpt area.rpt cells.rpt results.rpt
 
-.PHONY: synth
+.PHONY: synth synth-top
 
 synth:
+	@status=0; for top in $(SYNTH_TOPS); do \
+	  $(MAKE) --no-print-directory synth-top SYNTH_TOP=$$top SYNTH_OUT=$(SYNTH_DIR)/$$top || status=1; \
+	done; exit $$status
+
+synth-top:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@for lib in $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS); do \
 	  test -f $$lib || { echo "synth: missing library $$lib"; exit 1; }; \

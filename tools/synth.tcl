@@ -98,6 +98,10 @@ foreach line [split [read $channel] \n] {
   if {[string trim $line] eq {}} {
     continue
   }
+  # the tool's words for an empty list
+  if {$line eq {no path is found} && $margin_lines eq {}} {
+    continue
+  }
   if {![regexp {^Endpoint \S+, slack \S+, from \S+$} $line]} {
     error "unparsed line in the margin report: $line"
   }
