@@ -31,6 +31,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
+# The drain sequencer has no macro and a few thousand cells, so its core is filled more densely. Its 800 or so
+# pins still fit its edges on the two layers each way given below.
+ifeq ($(DESIGN_NAME),gdv_drain)
+export CORE_UTILIZATION ?= 50
+export PLACE_DENSITY ?= 0.65
+endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
