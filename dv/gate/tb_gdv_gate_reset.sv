@@ -1,153 +1,227 @@
 module tb_gdv_gate_reset;
   import gdv_pkg::*;
+  import gdv_drain_pkg::*;
 
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned SETTLE_CYCLES = 4;
   localparam int unsigned CHECK_CYCLES = 16;
 
-  logic                                            clk;
-  logic                                            rst_n;
-  logic        [   NUM_HOSTS-1:0]                  host_link_up;
-  logic        [   NUM_HOSTS-1:0]                  hin_awvalid;
-  logic        [   NUM_HOSTS-1:0]                  hin_awready;
-  logic        [   NUM_HOSTS-1:0][  HOST_ID_W-1:0] hin_awid;
-  logic        [   NUM_HOSTS-1:0][HOST_ADDR_W-1:0] hin_awaddr;
-  logic        [   NUM_HOSTS-1:0][  AXI_LEN_W-1:0] hin_awlen;
-  logic        [   NUM_HOSTS-1:0][ AXI_SIZE_W-1:0] hin_awsize;
-  logic        [   NUM_HOSTS-1:0][AXI_BURST_W-1:0] hin_awburst;
-  logic        [   NUM_HOSTS-1:0][HOST_USER_W-1:0] hin_awuser;
-  logic        [   NUM_HOSTS-1:0]                  hin_wvalid;
-  logic        [   NUM_HOSTS-1:0]                  hin_wready;
-  logic        [   NUM_HOSTS-1:0][HOST_DATA_W-1:0] hin_wdata;
-  logic        [   NUM_HOSTS-1:0][HOST_STRB_W-1:0] hin_wstrb;
-  logic        [   NUM_HOSTS-1:0]                  hin_wlast;
-  logic        [   NUM_HOSTS-1:0]                  hin_bvalid;
-  logic        [   NUM_HOSTS-1:0]                  hin_bready;
-  logic        [   NUM_HOSTS-1:0][  HOST_ID_W-1:0] hin_bid;
-  logic        [   NUM_HOSTS-1:0][ AXI_RESP_W-1:0] hin_bresp;
-  logic        [   NUM_HOSTS-1:0]                  hin_arvalid;
-  logic        [   NUM_HOSTS-1:0]                  hin_arready;
-  logic        [   NUM_HOSTS-1:0][  HOST_ID_W-1:0] hin_arid;
-  logic        [   NUM_HOSTS-1:0][HOST_ADDR_W-1:0] hin_araddr;
-  logic        [   NUM_HOSTS-1:0][  AXI_LEN_W-1:0] hin_arlen;
-  logic        [   NUM_HOSTS-1:0][ AXI_SIZE_W-1:0] hin_arsize;
-  logic        [   NUM_HOSTS-1:0][AXI_BURST_W-1:0] hin_arburst;
-  logic        [   NUM_HOSTS-1:0][HOST_USER_W-1:0] hin_aruser;
-  logic        [   NUM_HOSTS-1:0]                  hin_rvalid;
-  logic        [   NUM_HOSTS-1:0]                  hin_rready;
-  logic        [   NUM_HOSTS-1:0][  HOST_ID_W-1:0] hin_rid;
-  logic        [   NUM_HOSTS-1:0][HOST_DATA_W-1:0] hin_rdata;
-  logic        [   NUM_HOSTS-1:0][ AXI_RESP_W-1:0] hin_rresp;
-  logic        [   NUM_HOSTS-1:0]                  hin_rlast;
-  logic        [   NUM_HOSTS-1:0]                  hout_awvalid;
-  logic        [   NUM_HOSTS-1:0]                  hout_awready;
-  logic        [   NUM_HOSTS-1:0][HOST_M_ID_W-1:0] hout_awid;
-  logic        [   NUM_HOSTS-1:0][HOST_ADDR_W-1:0] hout_awaddr;
-  logic        [   NUM_HOSTS-1:0][  AXI_LEN_W-1:0] hout_awlen;
-  logic        [   NUM_HOSTS-1:0][ AXI_SIZE_W-1:0] hout_awsize;
-  logic        [   NUM_HOSTS-1:0][AXI_BURST_W-1:0] hout_awburst;
-  logic        [   NUM_HOSTS-1:0]                  hout_wvalid;
-  logic        [   NUM_HOSTS-1:0]                  hout_wready;
-  logic        [   NUM_HOSTS-1:0][HOST_DATA_W-1:0] hout_wdata;
-  logic        [   NUM_HOSTS-1:0][HOST_STRB_W-1:0] hout_wstrb;
-  logic        [   NUM_HOSTS-1:0]                  hout_wlast;
-  logic        [   NUM_HOSTS-1:0]                  hout_bvalid;
-  logic        [   NUM_HOSTS-1:0]                  hout_bready;
-  logic        [   NUM_HOSTS-1:0][HOST_M_ID_W-1:0] hout_bid;
-  logic        [   NUM_HOSTS-1:0][ AXI_RESP_W-1:0] hout_bresp;
-  logic        [   NUM_HOSTS-1:0]                  hout_arvalid;
-  logic        [   NUM_HOSTS-1:0]                  hout_arready;
-  logic        [   NUM_HOSTS-1:0][HOST_M_ID_W-1:0] hout_arid;
-  logic        [   NUM_HOSTS-1:0][HOST_ADDR_W-1:0] hout_araddr;
-  logic        [   NUM_HOSTS-1:0][  AXI_LEN_W-1:0] hout_arlen;
-  logic        [   NUM_HOSTS-1:0][ AXI_SIZE_W-1:0] hout_arsize;
-  logic        [   NUM_HOSTS-1:0][AXI_BURST_W-1:0] hout_arburst;
-  logic        [   NUM_HOSTS-1:0]                  hout_rvalid;
-  logic        [   NUM_HOSTS-1:0]                  hout_rready;
-  logic        [   NUM_HOSTS-1:0][HOST_M_ID_W-1:0] hout_rid;
-  logic        [   NUM_HOSTS-1:0][HOST_DATA_W-1:0] hout_rdata;
-  logic        [   NUM_HOSTS-1:0][ AXI_RESP_W-1:0] hout_rresp;
-  logic        [   NUM_HOSTS-1:0]                  hout_rlast;
-  logic                                            mem_awvalid;
-  logic                                            mem_awready;
-  logic        [    MEM_ID_W-1:0]                  mem_awid;
-  logic        [  MEM_ADDR_W-1:0]                  mem_awaddr;
-  logic        [   AXI_LEN_W-1:0]                  mem_awlen;
-  logic        [  AXI_SIZE_W-1:0]                  mem_awsize;
-  logic        [ AXI_BURST_W-1:0]                  mem_awburst;
-  logic                                            mem_awuser;
-  logic                                            mem_wvalid;
-  logic                                            mem_wready;
-  logic        [  MEM_DATA_W-1:0]                  mem_wdata;
-  logic        [  MEM_STRB_W-1:0]                  mem_wstrb;
-  logic                                            mem_wlast;
-  logic                                            mem_bvalid;
-  logic                                            mem_bready;
-  logic        [    MEM_ID_W-1:0]                  mem_bid;
-  logic        [  AXI_RESP_W-1:0]                  mem_bresp;
-  logic                                            mem_arvalid;
-  logic                                            mem_arready;
-  logic        [    MEM_ID_W-1:0]                  mem_arid;
-  logic        [  MEM_ADDR_W-1:0]                  mem_araddr;
-  logic        [   AXI_LEN_W-1:0]                  mem_arlen;
-  logic        [  AXI_SIZE_W-1:0]                  mem_arsize;
-  logic        [ AXI_BURST_W-1:0]                  mem_arburst;
-  logic                                            mem_rvalid;
-  logic                                            mem_rready;
-  logic        [    MEM_ID_W-1:0]                  mem_rid;
-  logic        [  MEM_DATA_W-1:0]                  mem_rdata;
-  logic        [  AXI_RESP_W-1:0]                  mem_rresp;
-  logic                                            mem_rlast;
-  logic                                            fw_awvalid;
-  logic                                            fw_awready;
-  logic        [     FW_ID_W-1:0]                  fw_awid;
-  logic        [   FW_ADDR_W-1:0]                  fw_awaddr;
-  logic        [   AXI_LEN_W-1:0]                  fw_awlen;
-  logic        [  AXI_SIZE_W-1:0]                  fw_awsize;
-  logic        [ AXI_BURST_W-1:0]                  fw_awburst;
-  logic                                            fw_wvalid;
-  logic                                            fw_wready;
-  logic        [   FW_DATA_W-1:0]                  fw_wdata;
-  logic        [   FW_STRB_W-1:0]                  fw_wstrb;
-  logic                                            fw_wlast;
-  logic                                            fw_bvalid;
-  logic                                            fw_bready;
-  logic        [     FW_ID_W-1:0]                  fw_bid;
-  logic        [  AXI_RESP_W-1:0]                  fw_bresp;
-  logic                                            fw_arvalid;
-  logic                                            fw_arready;
-  logic        [     FW_ID_W-1:0]                  fw_arid;
-  logic        [   FW_ADDR_W-1:0]                  fw_araddr;
-  logic        [   AXI_LEN_W-1:0]                  fw_arlen;
-  logic        [  AXI_SIZE_W-1:0]                  fw_arsize;
-  logic        [ AXI_BURST_W-1:0]                  fw_arburst;
-  logic                                            fw_rvalid;
-  logic                                            fw_rready;
-  logic        [     FW_ID_W-1:0]                  fw_rid;
-  logic        [   FW_DATA_W-1:0]                  fw_rdata;
-  logic        [  AXI_RESP_W-1:0]                  fw_rresp;
-  logic                                            fw_rlast;
-  logic                                            apb_psel;
-  logic                                            apb_penable;
-  logic                                            apb_pwrite;
-  logic        [  APB_ADDR_W-1:0]                  apb_paddr;
-  logic        [  APB_DATA_W-1:0]                  apb_pwdata;
-  logic        [APB_DATA_W/8-1:0]                  apb_pstrb;
-  logic        [             2:0]                  apb_pprot;
-  logic                                            apb_pready;
-  logic        [  APB_DATA_W-1:0]                  apb_prdata;
-  logic                                            apb_pslverr;
-  logic                                            drain_bridge_quiesce_req;
-  logic                                            bridge_drain_quiesce_ack;
-  logic        [      HOST_W-1:0]                  drain_bridge_status_host;
-  logic        [     GROUP_W-1:0]                  drain_bridge_status_group;
-  drain_status_t                                   bridge_drain_status;
+  logic                                                  clk;
+  logic                                                  rst_n;
+  logic          [       NUM_HOSTS-1:0]                  host_link_up;
+  logic          [       NUM_HOSTS-1:0]                  hin_awvalid;
+  logic          [       NUM_HOSTS-1:0]                  hin_awready;
+  logic          [       NUM_HOSTS-1:0][  HOST_ID_W-1:0] hin_awid;
+  logic          [       NUM_HOSTS-1:0][HOST_ADDR_W-1:0] hin_awaddr;
+  logic          [       NUM_HOSTS-1:0][  AXI_LEN_W-1:0] hin_awlen;
+  logic          [       NUM_HOSTS-1:0][ AXI_SIZE_W-1:0] hin_awsize;
+  logic          [       NUM_HOSTS-1:0][AXI_BURST_W-1:0] hin_awburst;
+  logic          [       NUM_HOSTS-1:0][HOST_USER_W-1:0] hin_awuser;
+  logic          [       NUM_HOSTS-1:0]                  hin_wvalid;
+  logic          [       NUM_HOSTS-1:0]                  hin_wready;
+  logic          [       NUM_HOSTS-1:0][HOST_DATA_W-1:0] hin_wdata;
+  logic          [       NUM_HOSTS-1:0][HOST_STRB_W-1:0] hin_wstrb;
+  logic          [       NUM_HOSTS-1:0]                  hin_wlast;
+  logic          [       NUM_HOSTS-1:0]                  hin_bvalid;
+  logic          [       NUM_HOSTS-1:0]                  hin_bready;
+  logic          [       NUM_HOSTS-1:0][  HOST_ID_W-1:0] hin_bid;
+  logic          [       NUM_HOSTS-1:0][ AXI_RESP_W-1:0] hin_bresp;
+  logic          [       NUM_HOSTS-1:0]                  hin_arvalid;
+  logic          [       NUM_HOSTS-1:0]                  hin_arready;
+  logic          [       NUM_HOSTS-1:0][  HOST_ID_W-1:0] hin_arid;
+  logic          [       NUM_HOSTS-1:0][HOST_ADDR_W-1:0] hin_araddr;
+  logic          [       NUM_HOSTS-1:0][  AXI_LEN_W-1:0] hin_arlen;
+  logic          [       NUM_HOSTS-1:0][ AXI_SIZE_W-1:0] hin_arsize;
+  logic          [       NUM_HOSTS-1:0][AXI_BURST_W-1:0] hin_arburst;
+  logic          [       NUM_HOSTS-1:0][HOST_USER_W-1:0] hin_aruser;
+  logic          [       NUM_HOSTS-1:0]                  hin_rvalid;
+  logic          [       NUM_HOSTS-1:0]                  hin_rready;
+  logic          [       NUM_HOSTS-1:0][  HOST_ID_W-1:0] hin_rid;
+  logic          [       NUM_HOSTS-1:0][HOST_DATA_W-1:0] hin_rdata;
+  logic          [       NUM_HOSTS-1:0][ AXI_RESP_W-1:0] hin_rresp;
+  logic          [       NUM_HOSTS-1:0]                  hin_rlast;
+  logic          [       NUM_HOSTS-1:0]                  hout_awvalid;
+  logic          [       NUM_HOSTS-1:0]                  hout_awready;
+  logic          [       NUM_HOSTS-1:0][HOST_M_ID_W-1:0] hout_awid;
+  logic          [       NUM_HOSTS-1:0][HOST_ADDR_W-1:0] hout_awaddr;
+  logic          [       NUM_HOSTS-1:0][  AXI_LEN_W-1:0] hout_awlen;
+  logic          [       NUM_HOSTS-1:0][ AXI_SIZE_W-1:0] hout_awsize;
+  logic          [       NUM_HOSTS-1:0][AXI_BURST_W-1:0] hout_awburst;
+  logic          [       NUM_HOSTS-1:0]                  hout_wvalid;
+  logic          [       NUM_HOSTS-1:0]                  hout_wready;
+  logic          [       NUM_HOSTS-1:0][HOST_DATA_W-1:0] hout_wdata;
+  logic          [       NUM_HOSTS-1:0][HOST_STRB_W-1:0] hout_wstrb;
+  logic          [       NUM_HOSTS-1:0]                  hout_wlast;
+  logic          [       NUM_HOSTS-1:0]                  hout_bvalid;
+  logic          [       NUM_HOSTS-1:0]                  hout_bready;
+  logic          [       NUM_HOSTS-1:0][HOST_M_ID_W-1:0] hout_bid;
+  logic          [       NUM_HOSTS-1:0][ AXI_RESP_W-1:0] hout_bresp;
+  logic          [       NUM_HOSTS-1:0]                  hout_arvalid;
+  logic          [       NUM_HOSTS-1:0]                  hout_arready;
+  logic          [       NUM_HOSTS-1:0][HOST_M_ID_W-1:0] hout_arid;
+  logic          [       NUM_HOSTS-1:0][HOST_ADDR_W-1:0] hout_araddr;
+  logic          [       NUM_HOSTS-1:0][  AXI_LEN_W-1:0] hout_arlen;
+  logic          [       NUM_HOSTS-1:0][ AXI_SIZE_W-1:0] hout_arsize;
+  logic          [       NUM_HOSTS-1:0][AXI_BURST_W-1:0] hout_arburst;
+  logic          [       NUM_HOSTS-1:0]                  hout_rvalid;
+  logic          [       NUM_HOSTS-1:0]                  hout_rready;
+  logic          [       NUM_HOSTS-1:0][HOST_M_ID_W-1:0] hout_rid;
+  logic          [       NUM_HOSTS-1:0][HOST_DATA_W-1:0] hout_rdata;
+  logic          [       NUM_HOSTS-1:0][ AXI_RESP_W-1:0] hout_rresp;
+  logic          [       NUM_HOSTS-1:0]                  hout_rlast;
+  logic                                                  mem_awvalid;
+  logic                                                  mem_awready;
+  logic          [        MEM_ID_W-1:0]                  mem_awid;
+  logic          [      MEM_ADDR_W-1:0]                  mem_awaddr;
+  logic          [       AXI_LEN_W-1:0]                  mem_awlen;
+  logic          [      AXI_SIZE_W-1:0]                  mem_awsize;
+  logic          [     AXI_BURST_W-1:0]                  mem_awburst;
+  logic                                                  mem_awuser;
+  logic                                                  mem_wvalid;
+  logic                                                  mem_wready;
+  logic          [      MEM_DATA_W-1:0]                  mem_wdata;
+  logic          [      MEM_STRB_W-1:0]                  mem_wstrb;
+  logic                                                  mem_wlast;
+  logic                                                  mem_bvalid;
+  logic                                                  mem_bready;
+  logic          [        MEM_ID_W-1:0]                  mem_bid;
+  logic          [      AXI_RESP_W-1:0]                  mem_bresp;
+  logic                                                  mem_arvalid;
+  logic                                                  mem_arready;
+  logic          [        MEM_ID_W-1:0]                  mem_arid;
+  logic          [      MEM_ADDR_W-1:0]                  mem_araddr;
+  logic          [       AXI_LEN_W-1:0]                  mem_arlen;
+  logic          [      AXI_SIZE_W-1:0]                  mem_arsize;
+  logic          [     AXI_BURST_W-1:0]                  mem_arburst;
+  logic                                                  mem_rvalid;
+  logic                                                  mem_rready;
+  logic          [        MEM_ID_W-1:0]                  mem_rid;
+  logic          [      MEM_DATA_W-1:0]                  mem_rdata;
+  logic          [      AXI_RESP_W-1:0]                  mem_rresp;
+  logic                                                  mem_rlast;
+  logic                                                  fw_awvalid;
+  logic                                                  fw_awready;
+  logic          [         FW_ID_W-1:0]                  fw_awid;
+  logic          [       FW_ADDR_W-1:0]                  fw_awaddr;
+  logic          [       AXI_LEN_W-1:0]                  fw_awlen;
+  logic          [      AXI_SIZE_W-1:0]                  fw_awsize;
+  logic          [     AXI_BURST_W-1:0]                  fw_awburst;
+  logic                                                  fw_wvalid;
+  logic                                                  fw_wready;
+  logic          [       FW_DATA_W-1:0]                  fw_wdata;
+  logic          [       FW_STRB_W-1:0]                  fw_wstrb;
+  logic                                                  fw_wlast;
+  logic                                                  fw_bvalid;
+  logic                                                  fw_bready;
+  logic          [         FW_ID_W-1:0]                  fw_bid;
+  logic          [      AXI_RESP_W-1:0]                  fw_bresp;
+  logic                                                  fw_arvalid;
+  logic                                                  fw_arready;
+  logic          [         FW_ID_W-1:0]                  fw_arid;
+  logic          [       FW_ADDR_W-1:0]                  fw_araddr;
+  logic          [       AXI_LEN_W-1:0]                  fw_arlen;
+  logic          [      AXI_SIZE_W-1:0]                  fw_arsize;
+  logic          [     AXI_BURST_W-1:0]                  fw_arburst;
+  logic                                                  fw_rvalid;
+  logic                                                  fw_rready;
+  logic          [         FW_ID_W-1:0]                  fw_rid;
+  logic          [       FW_DATA_W-1:0]                  fw_rdata;
+  logic          [      AXI_RESP_W-1:0]                  fw_rresp;
+  logic                                                  fw_rlast;
+  logic                                                  apb_psel;
+  logic                                                  apb_penable;
+  logic                                                  apb_pwrite;
+  logic          [      APB_ADDR_W-1:0]                  apb_paddr;
+  logic          [      APB_DATA_W-1:0]                  apb_pwdata;
+  logic          [    APB_DATA_W/8-1:0]                  apb_pstrb;
+  logic          [                 2:0]                  apb_pprot;
+  logic                                                  apb_pready;
+  logic          [      APB_DATA_W-1:0]                  apb_prdata;
+  logic                                                  apb_pslverr;
+  logic                                                  drain_bridge_quiesce_req;
+  logic                                                  bridge_drain_quiesce_ack;
+  logic          [          HOST_W-1:0]                  drain_bridge_status_host;
+  logic          [         GROUP_W-1:0]                  drain_bridge_status_group;
+  drain_status_t                                         bridge_drain_status;
+  logic                                                  pwr_fail_n;
+  logic                                                  drain_apb_psel;
+  logic                                                  drain_apb_penable;
+  logic                                                  drain_apb_pwrite;
+  logic          [DRAIN_APB_ADDR_W-1:0]                  drain_apb_paddr;
+  logic          [      APB_DATA_W-1:0]                  drain_apb_pwdata;
+  logic          [    APB_DATA_W/8-1:0]                  drain_apb_pstrb;
+  logic          [                 2:0]                  drain_apb_pprot;
+  logic                                                  drain_apb_pready;
+  logic          [      APB_DATA_W-1:0]                  drain_apb_prdata;
+  logic                                                  drain_apb_pslverr;
+  logic                                                  log_awvalid;
+  logic                                                  log_awready;
+  logic          [  DRAIN_AXI_ID_W-1:0]                  log_awid;
+  logic          [      MEM_ADDR_W-1:0]                  log_awaddr;
+  logic          [       AXI_LEN_W-1:0]                  log_awlen;
+  logic          [      AXI_SIZE_W-1:0]                  log_awsize;
+  logic          [     AXI_BURST_W-1:0]                  log_awburst;
+  logic                                                  log_awuser;
+  logic                                                  log_wvalid;
+  logic                                                  log_wready;
+  logic          [      MEM_DATA_W-1:0]                  log_wdata;
+  logic          [      MEM_STRB_W-1:0]                  log_wstrb;
+  logic                                                  log_wlast;
+  logic                                                  log_bvalid;
+  logic                                                  log_bready;
+  logic          [  DRAIN_AXI_ID_W-1:0]                  log_bid;
+  logic          [      AXI_RESP_W-1:0]                  log_bresp;
+  logic                                                  drain_done;
+  logic                                                  drain_ok;
+  logic                                                  drain_irq;
 
-  int unsigned                                     errors;
-  int unsigned                                     unknown_outputs;
-  int unsigned                                     unknown_bits;
+  int unsigned                                           errors;
+  int unsigned                                           unknown_outputs;
+  int unsigned                                           unknown_bits;
 
   gdv_top dut (.*);
+
+  // the sequencer drives the bridge's quiesce and status index, as in the appliance
+  gdv_drain u_drain (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .pwr_fail_n               (pwr_fail_n),
+      .apb_psel                 (drain_apb_psel),
+      .apb_penable              (drain_apb_penable),
+      .apb_pwrite               (drain_apb_pwrite),
+      .apb_paddr                (drain_apb_paddr),
+      .apb_pwdata               (drain_apb_pwdata),
+      .apb_pstrb                (drain_apb_pstrb),
+      .apb_pprot                (drain_apb_pprot),
+      .apb_pready               (drain_apb_pready),
+      .apb_prdata               (drain_apb_prdata),
+      .apb_pslverr              (drain_apb_pslverr),
+      .drain_bridge_quiesce_req (drain_bridge_quiesce_req),
+      .bridge_drain_quiesce_ack (bridge_drain_quiesce_ack),
+      .drain_bridge_status_host (drain_bridge_status_host),
+      .drain_bridge_status_group(drain_bridge_status_group),
+      .bridge_drain_status      (bridge_drain_status),
+      .log_awvalid              (log_awvalid),
+      .log_awready              (log_awready),
+      .log_awid                 (log_awid),
+      .log_awaddr               (log_awaddr),
+      .log_awlen                (log_awlen),
+      .log_awsize               (log_awsize),
+      .log_awburst              (log_awburst),
+      .log_awuser               (log_awuser),
+      .log_wvalid               (log_wvalid),
+      .log_wready               (log_wready),
+      .log_wdata                (log_wdata),
+      .log_wstrb                (log_wstrb),
+      .log_wlast                (log_wlast),
+      .log_bvalid               (log_bvalid),
+      .log_bready               (log_bready),
+      .log_bid                  (log_bid),
+      .log_bresp                (log_bresp),
+      .drain_done               (drain_done),
+      .drain_ok                 (drain_ok),
+      .drain_irq                (drain_irq)
+  );
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -183,6 +257,17 @@ module tb_gdv_gate_reset;
     check_known(phase, "apb_pready", $isunknown(apb_pready));
     check_known(phase, "apb_pslverr", $isunknown(apb_pslverr));
     check_known(phase, "bridge_drain_quiesce_ack", $isunknown(bridge_drain_quiesce_ack));
+
+    // drain sequencer
+    check_known(phase, "drain_bridge_quiesce_req", $isunknown(drain_bridge_quiesce_req));
+    check_known(phase, "drain_apb_pready", $isunknown(drain_apb_pready));
+    check_known(phase, "drain_apb_pslverr", $isunknown(drain_apb_pslverr));
+    check_known(phase, "log_awvalid", $isunknown(log_awvalid));
+    check_known(phase, "log_wvalid", $isunknown(log_wvalid));
+    check_known(phase, "log_bready", $isunknown(log_bready));
+    check_known(phase, "drain_done", $isunknown(drain_done));
+    check_known(phase, "drain_ok", $isunknown(drain_ok));
+    check_known(phase, "drain_irq", $isunknown(drain_irq));
   endtask
 
   task automatic count_unknown(input string name, input int unsigned width, input int unsigned unknown);
@@ -264,9 +349,19 @@ module tb_gdv_gate_reset;
     apb_pwdata = '0;
     apb_pstrb = '0;
     apb_pprot = '0;
-    drain_bridge_quiesce_req = '0;
-    drain_bridge_status_host = '0;
-    drain_bridge_status_group = '0;
+    pwr_fail_n = 1'b1;
+    drain_apb_psel = '0;
+    drain_apb_penable = '0;
+    drain_apb_pwrite = '0;
+    drain_apb_paddr = '0;
+    drain_apb_pwdata = '0;
+    drain_apb_pstrb = '0;
+    drain_apb_pprot = '0;
+    log_awready = '1;
+    log_wready = '1;
+    log_bvalid = '0;
+    log_bid = '0;
+    log_bresp = '0;
 
     repeat (RESET_CYCLES) @(negedge clk);
     check_outputs("in reset");
@@ -320,6 +415,20 @@ module tb_gdv_gate_reset;
     count_unknown("fw_rlast", $bits(fw_rlast), $countbits(fw_rlast, 1'bx, 1'bz));
     count_unknown("apb_prdata", $bits(apb_prdata), $countbits(apb_prdata, 1'bx, 1'bz));
     count_unknown("bridge_drain_status", $bits(bridge_drain_status), $countbits(bridge_drain_status, 1'bx, 1'bz));
+    count_unknown("drain_bridge_status_host", $bits(drain_bridge_status_host),
+                  $countbits(drain_bridge_status_host, 1'bx, 1'bz));
+    count_unknown("drain_bridge_status_group", $bits(drain_bridge_status_group),
+                  $countbits(drain_bridge_status_group, 1'bx, 1'bz));
+    count_unknown("drain_apb_prdata", $bits(drain_apb_prdata), $countbits(drain_apb_prdata, 1'bx, 1'bz));
+    count_unknown("log_awid", $bits(log_awid), $countbits(log_awid, 1'bx, 1'bz));
+    count_unknown("log_awaddr", $bits(log_awaddr), $countbits(log_awaddr, 1'bx, 1'bz));
+    count_unknown("log_awlen", $bits(log_awlen), $countbits(log_awlen, 1'bx, 1'bz));
+    count_unknown("log_awsize", $bits(log_awsize), $countbits(log_awsize, 1'bx, 1'bz));
+    count_unknown("log_awburst", $bits(log_awburst), $countbits(log_awburst, 1'bx, 1'bz));
+    count_unknown("log_awuser", $bits(log_awuser), $countbits(log_awuser, 1'bx, 1'bz));
+    count_unknown("log_wdata", $bits(log_wdata), $countbits(log_wdata, 1'bx, 1'bz));
+    count_unknown("log_wstrb", $bits(log_wstrb), $countbits(log_wstrb, 1'bx, 1'bz));
+    count_unknown("log_wlast", $bits(log_wlast), $countbits(log_wlast, 1'bx, 1'bz));
     $display("data outputs with unknown bits: %0d, %0d bits in all", unknown_outputs, unknown_bits);
 
     if (errors == 0) begin
