@@ -5,14 +5,16 @@ The full-size block (four hosts, 256 write trackers, 128 read trackers) is synth
 against its one clock, ``clk``, at 1,876 ps (533 MHz). Logic is optimized across unit borders, and the cells are then
 grouped back into the modules of the RTL, so the area of each unit can be read from the netlist. The RAM wrappers are
 replaced by their ASAP7 mappings and every other source comes from the RTL file lists, so a run always takes the RTL as
-it stands.
+it stands. The drain sequencer, ``gdv_drain``, is synthesized as a second top with the same libraries and
+constraints.
 
 Running
 -------
 
-``make synth`` runs synthesis and writes the netlist, the log and the reports below to ``build/synth/``. The commands
-and the tool versions are kept in ``tools/`` (see its README). ``FLOW_HOME`` must name the OpenROAD flow scripts,
-whose ASAP7 platform supplies the libraries. A run takes about six minutes and 2 GB on six threads.
+``make synth`` synthesizes ``gdv_top`` and then ``gdv_drain`` (``SYNTH_TOPS``), and writes the netlist, the log and
+the reports below for each top to ``build/synth/<top>/``. The commands and the tool versions are kept in ``tools/``
+(see its README). ``FLOW_HOME`` must name the OpenROAD flow scripts, whose ASAP7 platform supplies the libraries. A
+run of both tops took two and a half minutes on four threads.
 
 .. list-table::
    :header-rows: 1
@@ -36,13 +38,14 @@ whose ASAP7 platform supplies the libraries. A run takes about six minutes and 2
      - Cells and area by unit
    * - ``cells.rpt``
      - Cell usage by module
-   * - ``gdv_top.v``
+   * - ``<top>.v``
      - The netlist
 
 The target fails, rather than passing with a partial result, when ``FLOW_HOME`` is unset or a Liberty file is
 missing, when ``syn/asap7.f`` has fallen behind ``rtl/gdv.f`` or ``rtl/common.f``, when a constraint does not apply or
 leaves a register unclocked, when a report is missing or lacks its section, and when a macro of the RAM mapping is
-absent from the netlist. A negative slack is reported and does not fail the target.
+absent from the netlist of ``gdv_top``. The target fails if either top fails. A negative slack is reported and does
+not fail the target.
 
 Libraries and cells
 -------------------
@@ -122,33 +125,41 @@ Constraints
 Results
 -------
 
-The figures below are those of one run of ``make synth`` on the RTL of this revision.
+The figures below are those of one run of ``make synth`` on the RTL of commit 1ccb099.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 50 25 25
 
    * - Result
-     - Value
+     - gdv_top
+     - gdv_drain
    * - Worst setup slack, netlist timed with fan-out wire loads and no buffering
-     - +36 ps
+     - +18.7 ps
+     - +345.9 ps
    * - Total negative slack, same timing
      - 0
+     - 0
    * - Worst setup slack, with layout buffers and clock tree estimated
-     - +4 ps
+     - +56 ps
+     - +62 ps
    * - Endpoints with a slack under 190 ps
-     - 321
+     - 324
+     - 0
    * - Cells, of which registers
-     - 573,412, 125,476
+     - 572,138, 125,605
+     - 7,331, 2,209
    * - Cell area including macros
-     - 99,204 um2
+     - 99,057 um2
+     - 1,135 um2
 
 The netlist timing leaves nets of high fan-out unbuffered, because the router repairs them, and so it is pessimistic.
-The estimate buffers them and adds a clock tree. Its latest path runs from the ingress stream output
-(``u_stream/out_q``) to the held-read counter of the tracker (``u_held_reads/count_ahead_q``). Slack moves by up to
-about 100 ps between runs, because synthesis spends spare time on area.
+The estimate buffers them and adds a clock tree. In ``gdv_top`` its latest path runs from the AW queue head valid of
+one host in the scheduler (``u_aw_queue/head_valid_q``) to the AW queue head of another. In ``gdv_drain`` it runs
+from the log step register (``u_log/step_q``) to the log's owed-beat counter (``u_log/owed_q``). Slack moves by up
+to about 100 ps between revisions of the RTL, because synthesis spends spare time on area.
 
-.. list-table:: Area by unit
+.. list-table:: Area by unit, gdv_top
    :header-rows: 1
    :widths: 40 15 20 25
 
@@ -158,86 +169,114 @@ about 100 ps between runs, because synthesis spends spare time on area.
      - Area (um2)
    * - gdv_resp_route
      - 1
-     - 165,211
-     - 35,545
+     - 163,926
+     - 35,459
    * - gdv_wr_tracker
      - 1
-     - 144,695
-     - 22,667
+     - 144,428
+     - 22,532
    * - gdv_regs
      - 1
-     - 64,413
-     - 11,158
+     - 64,626
+     - 11,179
    * - gdv_host_ingress
      - 4
-     - 67,812
-     - 10,699
+     - 68,008
+     - 10,689
    * - gdv_mem_sched
      - 1
-     - 32,255
-     - 6,971
+     - 32,223
+     - 6,965
    * - gdv_outbound
      - 1
-     - 46,172
-     - 6,746
+     - 46,105
+     - 6,749
    * - gdv_flush
      - 1
-     - 25,438
-     - 3,880
+     - 25,537
+     - 3,894
    * - top level and reset synchronizer
      - 1
-     - 27,416
-     - 1,538
+     - 27,285
+     - 1,591
+
+.. list-table:: Area by unit, gdv_drain
+   :header-rows: 1
+   :widths: 40 15 20 25
+
+   * - Unit
+     - Instances
+     - Cells
+     - Area (um2)
+   * - gdv_drain_log
+     - 1
+     - 4,579
+     - 765
+   * - gdv_drain_seq
+     - 1
+     - 878
+     - 167
+   * - gdv_drain_regs
+     - 1
+     - 617
+     - 119
+   * - gdv_drain_trigger
+     - 1
+     - 184
+     - 28
+   * - top level and reset synchronizer
+     - 1
+     - 1,073
+     - 57
 
 Timing margin
 ~~~~~~~~~~~~~
 
 Because slack moves by up to about 100 ps between runs, a path that meets the clock by less than 10% of the period
 (190 ps) after synthesis is treated as failing and fixed in the RTL. The clock is not relaxed, and the constraints
-still hold no timing exception. Four passes of RTL fixes took the count of such endpoints from 2,027 to 495. They
-register decodes and picks, hold queue heads in registers, keep precomputed sums and payment flags in the deficit
-arbiters, form both steps of a counter ahead of a late select, and let queue storage take push data in every cycle.
-Taking the host W ready from the host's own registers, in this revision, removed the W buffer arbiter's paths into
-the ingress, and the count now stands at 321.
+still hold no timing exception. Four passes of RTL fixes took the count of such endpoints from 2,027 to 495, and
+taking the host W ready from the host's own registers took it to 321 at release 1.0. The fixes register decodes and
+picks, hold queue heads in registers, keep precomputed sums and payment flags in the deficit arbiters, form both
+steps of a counter ahead of a late select, and let queue storage take push data in every cycle. On the RTL of commit
+1ccb099 the count is 324, all in ``gdv_top``. The sequencer has none.
 
-.. list-table:: Endpoints under 190 ps, this revision
+.. list-table:: Endpoints under 190 ps, commit 1ccb099
    :header-rows: 1
    :widths: 60 20 20
 
    * - Start and end registers
      - Endpoints
      - Worst slack
-   * - Host link state (``host_link_up`` input) into the outbound port's AW register and job queue
-     - 121
-     - +36 ps
    * - Read order pick (``u_order/picked_q``) into the one-hot pick register
-     - 7
-     - +49 ps
+     - 15
+     - +19 ps
    * - Window enables (``u_apb/win_en_q``) into the ingress window busy counts
-     - 34
-     - +94 ps
-   * - Response B register (``u_route/b_q``) into the write order links
-     - 6
-     - +114 ps
-   * - Tracker stage 2 host (``host_s2_q``) into the line table counters
-     - 97
-     - +127 ps
-   * - Outbound B queue pointer into the write lookup entry count
-     - 1
-     - +156 ps
-   * - AR queue head of one host into the AR queue heads of the others
-     - 55
-     - +167 ps
+     - 125
+     - +40 ps
+   * - Outbound record message valid (``rec_msg_valid_q``) into the outbound port's AW register
+     - 60
+     - +77 ps
+   * - Outbound B queue pointer into the write lookup entry count and the firmware fault register
+     - 36
+     - +87 ps
+   * - Outbound fake R valid into the firmware fault register and the read lookup entry count
+     - 3
+     - +129 ps
+   * - Window enables into the ingress stream entry and dead registers
+     - 36
+     - +140 ps
+   * - AW queue head of one host in the scheduler into the AW queue heads of the others
+     - 49
+     - +179 ps
 
-The worst group starts at an input port with the full 375 ps input budget and runs through the outbound port's
-link-down handling. Registering ``host_link_up`` at the top level would remove it, but would move the link-down
-cycle at every port, which the specification fixes.
+The worst path runs from ``picked_q`` of one host's read order to its ``pick_onehot_q`` through 28 gates. The
+``host_link_up`` group of release 1.0 no longer appears.
 
 Equivalence and gate level
 --------------------------
 
-Before a release, ``make pnr`` proves each routed netlist equal to the RTL and simulates the synthesized block at gate
-level. Both checks can be run alone, as ``make equiv`` and ``make gate``, and neither is part of CI. ``FLOW_HOME``
+Before a release, ``make pnr`` proves each routed netlist equal to the RTL and simulates the synthesized bridge and
+drain sequencer at gate level. Both checks can be run alone, as ``make equiv`` and ``make gate``, and neither is part of CI. ``FLOW_HOME``
 must be set for both.
 
 Equivalence
@@ -254,6 +293,14 @@ The units are proved separately, two at a time (``EQUIV_JOBS``), and the list ca
 A proof of the whole block as one unit (557,038 cells) ended after 34 minutes without an answer, because no partner
 was found for the registers of the reset synchronizer and 4,780 others.
 
+``gdv_drain`` holds its own reset synchronizer, whose last register drives the clears of every other register. With
+registers free, the checker finds no partner for that register and stops without an answer, on ``gdv_drain`` and on
+a small block of one synchronizer and one counter alike. The sequencer is therefore proved register by register
+(``EQUIV_PAIRED_UNITS``), with clocks and clears required to come through buffers from one input or synchronizer.
+Each register may hold the complement of its partner, because the ASAP7 registers with asynchronous reset have only
+an inverted output. This claim is stricter than the one-way proof, since every register must match one register of
+the RTL from power-up on.
+
 Synthesis for the check keeps every register in the polarity of the RTL and writes the design at its inner stages,
 which guide the search (``SYNTH_SAME_POLARITY=1`` and ``SYNTH_STAGES``). Without other input, ``make equiv``
 synthesizes each unit in this way and proves the result. The layout passes its routed netlists in ``PNR_NETLISTS``, a
@@ -264,10 +311,12 @@ sources may change during a long run. Each unit leaves one line in ``build/equiv
 Gate level
 ~~~~~~~~~~
 
-``make gate`` synthesizes the whole block as ``make synth`` does, or takes the netlist named by ``GATE_NETLIST``. The
-netlist is simulated with the platform's RVT cell models and ``empty.v``, without timing, and with the macro models of
-``dv/macros/``. It keeps the ports of gdv_top, with each packed array written as one vector of the same width, so the
-harness needs no wrapper. Two checks are run.
+``make gate`` synthesizes ``gdv_top`` and ``gdv_drain`` as ``make synth`` does, or takes the netlists named by
+``GATE_NETLIST`` and ``GATE_DRAIN_NETLIST``. The netlists are simulated with the platform's RVT cell models and
+``empty.v``, without timing, and with the macro models of ``dv/macros/``. Each keeps the ports of its top, with each
+packed array written as one vector of the same width, so the testbench top needs no wrapper, and only the two
+packages are read from ``rtl/``. The reset synchronizer, which both netlists hold, is renamed in a copy of the
+sequencer netlist, because the two were synthesized apart. Three checks are run.
 
 .. list-table::
    :header-rows: 1
@@ -277,20 +326,29 @@ harness needs no wrapper. Two checks are run.
      - Run
      - Passes when
    * - Reset from unknown values
-     - ``dv/gate/tb_gdv_gate_reset.sv`` in four states. Every register starts unknown, ``rst_n`` is held low for 8
-       cycles and then released, and the inputs are held idle (valids low, readies high, links up, data zero).
-     - Every VALID and READY output of the host, memory and firmware AXI ports, ``apb_pready`` and ``apb_pslverr``
-       is known in the last cycle of reset and in each of the 16 cycles from the fourth after release. Data outputs
-       may hold unknown bits beside a low VALID, so they are only counted.
-   * - Top-level test
-     - ``flush_record`` with seed 1, in the C++ harness built around the netlist without the bound checkers, in two
-       states from random register values.
+     - ``dv/gate/tb_gdv_gate_reset.sv`` in four states, with the sequencer driving the bridge's quiesce request and
+       status index. Every register starts unknown, ``rst_n`` is held low for 8 cycles and then released, and the
+       inputs are held idle (valids low, readies high, links up, ``pwr_fail_n`` high, data zero).
+     - Every VALID and READY output of the host, memory, firmware and log AXI ports, both ``apb_pready`` and
+       ``apb_pslverr``, the quiesce request and acknowledge, ``drain_done``, ``drain_ok`` and ``drain_irq`` are known
+       in the last cycle of reset and in each of the 16 cycles from the fourth after release. Data outputs may hold
+       unknown bits beside a low VALID, so they are only counted.
+   * - Bridge test
+     - ``flush_record`` with seed 1, in the C++ harness built around the two netlists without the bound checkers, in
+       two states from random register values (``GATE_TESTS``).
      - The test passes against the reference model. It writes a 4 KiB record through window 1, requests a flush of
        group 1, checks the record and the message, and then checks an empty flush behind it.
+   * - Drain test
+     - ``drain_load`` with seed 1, in the same harness.
+     - The test passes. Four hosts write back-to-back 256-byte bursts, the power-fail warning starts a drain, and the
+       test checks the quiesce, the log burst and its B, ``drain_done`` and ``drain_ok``, the registers in DONE, every
+       write accepted before the drain point in the snapshot, and the release.
 
 Each check was seen to fail when it should. A netlist of gdv_flush with one AND2 cell changed to an OR2 was reported
-as different, and the reset testbench run on the RTL without asserting ``rst_n`` reported 12 of the 22 control ports
-as unknown.
+as different, and so was a routed netlist of gdv_drain with one AND2 cell of its sequence changed to an OR2. The
+reset testbench run on the RTL without asserting ``rst_n`` reported 12 of the 22 control ports of the bridge as
+unknown. Run on the synthesized netlists of commit 1ccb099 without asserting ``rst_n``, it reported 25 of the 32
+ports, among them 6 of the 9 ports of the sequencer.
 
 Layout
 ------
@@ -301,12 +359,15 @@ the polarity of the RTL, runs the flow to GDS in one call per unit, prints the s
 if any of them misses. It then runs ``make equiv`` and ``make gate`` on the routed netlists. It runs outside CI, and
 ``FLOW_HOME`` must name the flow scripts.
 
-The block is laid out unit by unit, because it holds over half a million cells. A run of the whole block on four cores was stopped after 41 minutes in clock tree synthesis,
-with placement alone having taken 25 minutes. Each of the seven units (gdv_host_ingress, gdv_wr_tracker, gdv_flush,
-gdv_mem_sched, gdv_resp_route, gdv_outbound and gdv_regs) is synthesized at full size as its own top and laid out
-from the same settings and constraints, so its ports take the budgets of the block's ports. The four host ingress
-instances are the same module, and one is laid out. The top-level glue and the reset synchronizer are not laid out
-alone. Three units are laid out at a time (``PNR_JOBS``) on three cores each (``PNR_CORES``).
+The bridge is laid out unit by unit, because it holds over half a million cells. A run of the whole bridge on four
+cores was stopped after 41 minutes in clock tree synthesis, with placement alone having taken 25 minutes. Each of the
+seven units (gdv_host_ingress, gdv_wr_tracker, gdv_flush, gdv_mem_sched, gdv_resp_route, gdv_outbound and gdv_regs)
+is synthesized at full size as its own top and laid out from the same settings and constraints, so its ports take the
+budgets of the block's ports. The four host ingress instances are the same module, and one is laid out. The top-level
+glue and the bridge's reset synchronizer are not laid out alone. The drain sequencer is small and is laid out whole,
+with its own reset synchronizer, as an eighth unit. Three units are laid out at a time (``PNR_JOBS``) on three cores
+each (``PNR_CORES``). ``PNR_UNITS`` names the units to lay out, so that a release can lay out again only the units
+whose RTL changed, and the equivalence check then takes the same units.
 
 Every file of a run is kept under ``build/pnr/<unit>/``.
 
@@ -347,7 +408,9 @@ constraints in ``syn/gdv.sdc`` and four scripts hooked into the flow.
      - LEF and Liberty views of ``fakeregfile_64x64``, ``fakeregfile_128x64`` and ``fakeram7_256x256``, 2 um halo.
        The fake macros have no GDS, so their cells may be empty in the merge
    * - Floorplan
-     - Square core at 40% utilization with a 2 um margin, placement density 0.60
+     - Square core at 40% utilization with a 2 um margin, placement density 0.60. ``gdv_drain``, which has no
+       macro, takes 50% utilization and placement density 0.65. Its core, about 48 um on a side, still leaves room
+       on the four pin layers for its 798 pins
    * - Pins
      - Every track of M4 and M6 (horizontal edges) and of M5 and M7 (vertical edges)
    * - Hold repair
@@ -381,16 +444,19 @@ a corner or a figure is missing or cannot be read.
 Results
 ~~~~~~~
 
-One call of ``make pnr`` on the RTL of this revision took 21 minutes on eight cores and passed. Every unit was
-synthesized and laid out with the settings above. In every unit every net was routed and the detailed router left no
-violation. The routed cell count leaves out tap and filler cells and includes the buffers and the clock tree added by
-the flow. Slack is the worst over all paths at each corner after extraction. Each routed netlist was proved equal to
-the RTL of its unit.
+The units whose RTL changed since release 1.0 (commit 714ac40), and the drain sequencer, were laid out on the RTL of
+commit 1ccb099, two at a time on two cores each, by ``make pnr-unit-<unit>`` with ``PNR_JOBS=2`` and
+``PNR_CORES=2``. ``make equiv`` then proved the six routed netlists, two at a time on two threads each, in 148 s.
+gdv_resp_route and gdv_outbound were not laid out again, because their RTL has not changed, and their rows are those
+of release 1.0, laid out three at a time on three cores each. In every unit every net was routed and the detailed
+router left no violation. The routed cell count leaves out tap and filler cells and includes the buffers and the
+clock tree added by the flow. Slack is the worst over all paths at each corner after extraction.
 
 .. list-table:: Layout by unit
    :header-rows: 1
 
    * - Unit
+     - RTL
      - Cells after synthesis
      - Cells routed
      - Area (um2)
@@ -401,46 +467,73 @@ the RTL of its unit.
      - Flow (min)
      - Equivalence (s)
    * - gdv_host_ingress
-     - 21,293
-     - 29,518
-     - 3,637
-     - +480
-     - +75
-     - +926
-     - +29
-     - 1.7
-     - 8
+     - 1ccb099
+     - 21,303
+     - 29,535
+     - 3,633
+     - +474.9
+     - +75.1
+     - +845.6
+     - +30.5
+     - 3.0
+     - 18
    * - gdv_wr_tracker
-     - 137,055
-     - 153,972
-     - 23,333
-     - +98
-     - +52
-     - +654
-     - +34
-     - 10.4
-     - 64
+     - 1ccb099
+     - 137,231
+     - 162,263
+     - 23,992
+     - +8.5
+     - +68.8
+     - +651.3
+     - +33.7
+     - 15.0
+     - 129
    * - gdv_flush
-     - 25,432
-     - 30,755
-     - 4,310
-     - +711
-     - +67
-     - +936
-     - +26
-     - 1.6
-     - 9
+     - 1ccb099
+     - 25,471
+     - 30,536
+     - 4,307
+     - +750.4
+     - +65.1
+     - +946.1
+     - +25.6
+     - 3.2
+     - 14
    * - gdv_mem_sched
-     - 33,407
-     - 54,243
-     - 8,978
-     - +106
-     - +46
-     - +747
-     - +34
-     - 3.8
-     - 13
+     - 1ccb099
+     - 33,409
+     - 47,378
+     - 8,340
+     - +356.0
+     - +76.3
+     - +834.8
+     - +14.8
+     - 5.2
+     - 18
+   * - gdv_regs
+     - 1ccb099
+     - 72,728
+     - 103,588
+     - 13,970
+     - +230.8
+     - +79.4
+     - +719.9
+     - +36.8
+     - 9.3
+     - 96
+   * - gdv_drain
+     - 1ccb099
+     - 7,368
+     - 9,084
+     - 1,278
+     - +744.3
+     - +72.3
+     - +941.0
+     - +33.7
+     - 1.3
+     - 12
    * - gdv_resp_route
+     - 714ac40
      - 168,008
      - 221,811
      - 40,747
@@ -451,6 +544,7 @@ the RTL of its unit.
      - 14.3
      - 82
    * - gdv_outbound
+     - 714ac40
      - 48,780
      - 78,898
      - 9,339
@@ -460,16 +554,12 @@ the RTL of its unit.
      - +26
      - 5.1
      - 14
-   * - gdv_regs
-     - 72,763
-     - 104,597
-     - 14,109
-     - +163
-     - +80
-     - +696
-     - +35
-     - 7.8
-     - 74
 
-``make gate``, run by the same call on a fresh synthesis of the whole block, passed both checks: the reset from
-unknown values (14 s) and ``flush_record`` (1 s, after the build).
+The worst WC setup path of gdv_wr_tracker runs from the input ``ingress_tracker_seg`` to the stage-2 segment
+register (``seg_s2_q``) through 21 logic cells and 29 hold buffers, which take about 1,070 ps at WC. The buffers
+were added to meet the BC hold check of the 20 ps minimum input delay against the delay of the clock tree (about
+350 ps at WC). Every input of a unit laid out alone carries this check. In release 1.0 the same unit had +98 ps.
+
+``make gate`` on the netlists of ``make synth`` (commit 1ccb099) passed its three checks: the reset from unknown
+values (34 s), ``flush_record`` (2 s) and ``drain_load`` (17 s), after a build of the harness of 180 s. The drain
+test measured 475 cycles from trigger to acknowledge and 721 to done, as it does on the RTL.
