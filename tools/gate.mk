@@ -67,7 +67,7 @@ gate-netlist:
 	  | grep -x -F -f $(dir $(GATE_DRAIN_USED))bridge_modules.txt || true); \
 	script=; for module in $$shared; do script="$$script s/\\<$$module\\>/$${module}_drain/g;"; done; \
 	sed -e "$$script" $(GATE_DRAIN_SOURCE) > $(GATE_DRAIN_USED); \
-	echo "gate: renamed in the sequencer netlist: $${shared:-none}"
+	echo "gate: renamed in the sequencer netlist:" $${shared:-none}
 
 # four-state run from unknown register values through reset
 gate-reset:
