@@ -22,7 +22,9 @@ module gdv_flush_prop
     input logic        [NUM_HOSTS-1:0]                                 outbound_flush_rec_ready,
     input logic                                                        op_valid_q,
     input flush_op_t                                                   op_q,
-    input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                 ring_complete
+    input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                 ring_complete,
+    input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                 ring_empty,
+    input logic                                                        flush_drain_idle
 );
 
   localparam int unsigned PENDING_W = $clog2(NUM_EPOCHS + 1);
@@ -520,6 +522,22 @@ module gdv_flush_prop
                && (flush_route_rsp[h].data == rsp_expect_q_data.data)
                && (flush_route_rsp[h].lane == rsp_expect_q_data.lane) && (flush_route_rsp[h].resp == RESP_OKAY)))
   end
+
+  // an idle flag means every ring is empty and every assigned sequence completed
+  logic flushes_done;
+
+  always_comb begin
+    flushes_done = 1'b1;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        if (flush_regs_grp_state[h][g].seq_next != flush_regs_grp_state[h][g].seq_done) begin
+          flushes_done = 1'b0;
+        end
+      end
+    end
+  end
+
+  `GDV_PROVE(idle_done, !flush_drain_idle || (flushes_done && (ring_empty == '1)))
 
 endmodule
 

@@ -44,7 +44,9 @@ module gdv_wr_tracker_prop
     input logic tracker_regs_op_valid,
     input reg_op_t tracker_regs_op,
     input logic hit_s2_q,
-    input logic [NUM_HOSTS-1:0][WR_SEQ_W-1:0] alloc_seq_q
+    input logic [NUM_HOSTS-1:0][WR_SEQ_W-1:0] alloc_seq_q,
+    input logic tracker_drain_idle,
+    input logic [NUM_HOSTS-1:0][$clog2(NUM_WR_TRACKERS + 1)-1:0] host_trackers
 );
 
   localparam int unsigned FIFO_COUNT_W = $clog2(WR_CAP + 1);
@@ -832,6 +834,11 @@ module gdv_wr_tracker_prop
 
   `GDV_PROVE(inv_pool_spare, (u_wr_pool.spare_q == spare) && (u_wr_pool.shared_q == (spare != '0)))
   `GDV_PROVE(inv_marks_live, (u_wr_order.mark_q & ~live) == '0)
+
+  // an idle flag means every write tracker is back in the pool
+  `GDV_PROVE(idle_free,
+             !tracker_drain_idle
+             || ((u_wr_pool.free_count_q == POOL_COUNT_W'(NUM_WR_TRACKERS)) && (host_trackers == '0)))
   `GDV_PROVE(
       inv_stage,
       (valid_s2_q == accept_valid_q) && (!accept_valid_q || ((host_s2_q == accept_host_q) && (seg_s2_q == accept_seg_q))))

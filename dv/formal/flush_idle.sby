@@ -1,0 +1,17 @@
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DGDV_SMALL -DFORMAL -I . rtl/gdv_pkg.sv rtl/gdv_rr_arb.sv -F rtl/flush.f gdv_flush_prop.sv gdv_flush_fv.sv --top gdv_flush_fv
+prep -top gdv_flush_fv
+chformal -assert -remove c:*record_covers_run c:*run_room c:*head_progress
+
+[files]
+rtl ../../rtl
+gdv_prop_defs.svh
+gdv_flush_prop.sv
+gdv_flush_fv.sv
