@@ -1,1 +1,3 @@
 gdv_top_chk.sv
++incdir+../formal
+../formal/gdv_top_prop.sv

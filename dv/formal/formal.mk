@@ -7,11 +7,12 @@ FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_PROOFS ?= $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
 FORMAL_SIM_UNITS := wr_tracker flush drain
+FORMAL_TOP_TESTS := $(sort $(filter drain_%,$(shell sed 's/\#.*//' dv/tests/cases/regression.list)))
 FORMAL_SIM_SEED ?= 1
 FORMAL_TIME_LIMIT ?= 420
 FORMAL_JOBS ?= $(JOBS)
-FORMAL_VERDICTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .verdict,$(FORMAL_PROOFS))) \
-                   $(addprefix $(FORMAL_BUILD)/sim_,$(addsuffix .verdict,$(FORMAL_SIM_UNITS)))
+FORMAL_SIM_VERDICTS := $(addprefix $(FORMAL_BUILD)/sim_,$(addsuffix .verdict,$(FORMAL_SIM_UNITS) top))
+FORMAL_VERDICTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .verdict,$(FORMAL_PROOFS))) $(FORMAL_SIM_VERDICTS)
 
 .PHONY: formal formal-run formal-sim formal-clean formal-force
 
@@ -27,8 +28,9 @@ formal:
 	@cat $(RESULTS)/formal.txt
 	@! grep -qv '^PASS ' $(RESULTS)/formal.txt
 
-# the tracker proofs and testbench take longest, so they start first
-formal-run: $(filter %/wr_tracker_epochs.verdict %/wr_tracker_reads.verdict %/sim_wr_tracker.verdict,$(FORMAL_VERDICTS)) \
+# the top-level proof, the tracker proofs and the tracker testbench take longest, so they start first
+formal-run: $(filter %/top_quiesce.verdict %/wr_tracker_epochs.verdict %/wr_tracker_idle.verdict \
+                     %/wr_tracker_reads.verdict %/sim_wr_tracker.verdict,$(FORMAL_VERDICTS)) \
             $(FORMAL_VERDICTS)
 
 # sby takes its file paths from the current directory, so it runs from dv/formal. the kind of proof and its
@@ -57,8 +59,9 @@ formal-clean:
 
 formal-force:
 
-# the same properties as concurrent assertions, bound into the unit testbenches and run in the simulator
-formal-sim: $(addprefix $(FORMAL_BUILD)/sim_,$(addsuffix .verdict,$(FORMAL_SIM_UNITS)))
+# the same properties as concurrent assertions, bound into the unit testbenches and the top-level testbench and
+# run in the simulator
+formal-sim: $(FORMAL_SIM_VERDICTS)
 	@mkdir -p $(RESULTS)
 	@cat $^ > $(RESULTS)/formal_sim.txt
 	@cat $(RESULTS)/formal_sim.txt
@@ -80,5 +83,26 @@ $(FORMAL_BUILD)/sim_%.verdict: formal-force
 	else \
 	  reason=$$(grep -E 'Assertion failed|^TEST' $(FORMAL_BUILD)/sim_$*/run.log | head -n 1); \
 	  echo "FAIL formal_sim_$*: $${reason:-no result, see $(FORMAL_BUILD)/sim_$*/run.log}"; \
+	fi > $@
+	@cat $@
+
+# the top-level checker list binds gdv_top_prop, so the top-level testbench runs it in every test. Here it runs the
+# drain tests, every one of which must pass.
+$(TOP_OBJ)/Vgdv_tb_top.mk: $(FORMAL_DIR)/gdv_top_prop.sv $(FORMAL_DIR)/gdv_prop_defs.svh
+
+$(FORMAL_BUILD)/sim_top.verdict: formal-force
+	@mkdir -p $(FORMAL_BUILD)/sim_top
+	@rm -f $@
+	@start=$$(date +%s); \
+	if [ -z "$(FORMAL_TOP_TESTS)" ]; then \
+	  echo "FAIL formal_sim_top: no drain test in dv/tests/cases/regression.list"; \
+	elif ! $(MAKE) --no-print-directory top-build > $(FORMAL_BUILD)/sim_top/build.log 2>&1; then \
+	  echo "FAIL formal_sim_top: build, see $(FORMAL_BUILD)/sim_top/build.log"; \
+	elif python3 dv/tb/run_tests.py --binary $(TOP_BIN) --cases dv/tests/cases/regression.list --jobs 1 \
+	  --log-dir $(FORMAL_BUILD)/sim_top/logs --only $(FORMAL_TOP_TESTS) > $(FORMAL_BUILD)/sim_top/run.log 2>&1; then \
+	  echo "PASS formal_sim_top: $$(tail -n 1 $(FORMAL_BUILD)/sim_top/run.log), $$(( $$(date +%s) - start )) s"; \
+	else \
+	  reason=$$(grep -E '^FAIL' $(FORMAL_BUILD)/sim_top/run.log | head -n 1); \
+	  echo "FAIL formal_sim_top: $${reason:-no result, see $(FORMAL_BUILD)/sim_top/run.log}"; \
 	fi > $@
 	@cat $@
