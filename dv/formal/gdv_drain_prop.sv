@@ -120,7 +120,9 @@ module gdv_drain_prop
 
   `GDV_ASSUME(ack_low, request_q || !bridge_drain_quiesce_ack)
   `GDV_ASSUME(ack_rise, !bridge_drain_quiesce_ack || ack_q || (request_q && request_qq))
-  `GDV_ASSUME(ack_fall_late, drain_bridge_quiesce_req || !request_q || (bridge_drain_quiesce_ack == ack_q))
+  // the acknowledge can still rise in the cycle in which the request falls, because the bridge decides it from the
+  // request of the cycle before.
+  `GDV_ASSUME(ack_fall_late, drain_bridge_quiesce_req || !request_q || !ack_q || bridge_drain_quiesce_ack)
 
   // log port, bursts in the order their aw was taken
   logic                                   aw_take;
