@@ -115,10 +115,8 @@ module gdv_flush_batch
     end
   end
 
-  // the record loads whenever it has room, because the join that sets it comes late from the ring head and the
-  // link state. Only a set record is read.
   always_ff @(posedge clk) begin
-    if (record_room) begin
+    if (record_set) begin
       record_q <= record_d;
     end
   end
