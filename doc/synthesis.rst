@@ -13,8 +13,8 @@ Running
 
 ``make synth`` synthesizes ``gdv_top`` and then ``gdv_drain`` (``SYNTH_TOPS``), and writes the netlist, the log and
 the reports below for each top to ``build/synth/<top>/``. The commands and the tool versions are kept in ``tools/``
-(see its README). ``FLOW_HOME`` must name the OpenROAD flow scripts, whose ASAP7 platform supplies the libraries. A
-run of both tops took two and a half minutes on four threads.
+(see its README). ``FLOW_HOME`` must name the OpenROAD flow scripts, whose ASAP7 platform supplies the libraries. On
+the RTL of commit d9915e8 a run of both tops took 141 s on two threads.
 
 .. list-table::
    :header-rows: 1
@@ -125,7 +125,7 @@ Constraints
 Results
 -------
 
-The figures below are those of one run of ``make synth`` on the RTL of commit 1ccb099.
+The figures below are those of one run of ``make synth`` on the RTL of commit d9915e8.
 
 .. list-table::
    :header-rows: 1
@@ -135,31 +135,40 @@ The figures below are those of one run of ``make synth`` on the RTL of commit 1c
      - gdv_top
      - gdv_drain
    * - Worst setup slack, netlist timed with fan-out wire loads and no buffering
-     - +18.7 ps
-     - +345.9 ps
-   * - Total negative slack, same timing
+     - -16.7 ps
+     - +143.2 ps
+   * - Endpoints with negative slack, same timing
+     - 16
      - 0
+   * - Total negative slack, same timing
+     - -258 ps
      - 0
    * - Worst setup slack, with layout buffers and clock tree estimated
-     - +56 ps
-     - +62 ps
+     - +1 ps
+     - +45 ps
    * - Endpoints with a slack under 190 ps
-     - 324
-     - 0
+     - 513
+     - 2
    * - Cells, of which registers
-     - 572,138, 125,605
-     - 7,331, 2,209
+     - 571,505, 125,628
+     - 7,308, 2,210
    * - Cell area including macros
-     - 99,057 um2
+     - 98,945 um2
      - 1,135 um2
 
-The netlist timing leaves nets of high fan-out unbuffered, because the router repairs them, and so it is pessimistic.
-The estimate buffers them and adds a clock tree. In ``gdv_top`` its latest path runs from the AW queue head valid of
-one host in the scheduler (``u_aw_queue/head_valid_q``) to the AW queue head of another. In ``gdv_drain`` it runs
-from the log step register (``u_log/step_q``) to the log's owed-beat counter (``u_log/owed_q``). Slack moves by up
-to about 100 ps between revisions of the RTL, because synthesis spends spare time on area.
+``gdv_top`` does not meet the clock after synthesis on this commit. Its 16 failing endpoints all lie on paths from the
+input ``host_link_up[1]`` to the batch record register of group 3 of host 1 in the flush unit
+(``u_flush/g_host[1].g_group[3].u_batch/record_q``). The worst path starts after the 375 ps input budget and passes 16
+cells, four of which drive 31 to 53 loads each. The full-size block is not laid out. Laid out alone, every unit meets
+timing at both corners (see Layout), gdv_flush on commit 1ccb099 with the same RTL as here.
 
-.. list-table:: Area by unit, gdv_top
+The netlist timing leaves nets of high fan-out unbuffered, because the router repairs them, and so it is pessimistic.
+The estimate buffers them and adds a clock tree. In ``gdv_top`` its latest path runs from the host area register of
+the APB management file (``u_regs/u_apb/area_host_q``) to the output ``apb_pslverr``. In ``gdv_drain`` it runs from
+the sequencer state (``u_seq/state_q``) to its next count register (``u_seq/count_next_q``). Slack moves between
+revisions of the RTL, also on paths whose RTL has not changed, because synthesis spends spare time on area.
+
+.. list-table:: Area by unit, gdv_top, commit d9915e8
    :header-rows: 1
    :widths: 40 15 20 25
 
@@ -169,38 +178,38 @@ to about 100 ps between revisions of the RTL, because synthesis spends spare tim
      - Area (um2)
    * - gdv_resp_route
      - 1
-     - 163,926
-     - 35,459
+     - 164,626
+     - 35,503
    * - gdv_wr_tracker
      - 1
-     - 144,428
-     - 22,532
+     - 144,506
+     - 22,519
    * - gdv_regs
      - 1
-     - 64,626
-     - 11,179
+     - 64,550
+     - 11,168
    * - gdv_host_ingress
      - 4
-     - 68,008
-     - 10,689
+     - 65,982
+     - 10,542
    * - gdv_mem_sched
      - 1
-     - 32,223
-     - 6,965
+     - 32,160
+     - 6,947
    * - gdv_outbound
      - 1
-     - 46,105
-     - 6,749
+     - 46,180
+     - 6,751
    * - gdv_flush
      - 1
-     - 25,537
-     - 3,894
+     - 25,498
+     - 3,892
    * - top level and reset synchronizer
      - 1
-     - 27,285
-     - 1,591
+     - 28,003
+     - 1,624
 
-.. list-table:: Area by unit, gdv_drain
+.. list-table:: Area by unit, gdv_drain, commit d9915e8
    :header-rows: 1
    :widths: 40 15 20 25
 
@@ -210,67 +219,75 @@ to about 100 ps between revisions of the RTL, because synthesis spends spare tim
      - Area (um2)
    * - gdv_drain_log
      - 1
-     - 4,579
-     - 765
+     - 4,550
+     - 763
    * - gdv_drain_seq
      - 1
-     - 878
-     - 167
+     - 850
+     - 166
    * - gdv_drain_regs
      - 1
-     - 617
-     - 119
+     - 643
+     - 120
    * - gdv_drain_trigger
      - 1
      - 184
      - 28
    * - top level and reset synchronizer
      - 1
-     - 1,073
+     - 1,081
      - 57
 
 Timing margin
 ~~~~~~~~~~~~~
 
-Because slack moves by up to about 100 ps between runs, a path that meets the clock by less than 10% of the period
-(190 ps) after synthesis is treated as failing and fixed in the RTL. The clock is not relaxed, and the constraints
-still hold no timing exception. Four passes of RTL fixes took the count of such endpoints from 2,027 to 495, and
-taking the host W ready from the host's own registers took it to 321 at release 1.0. The fixes register decodes and
-picks, hold queue heads in registers, keep precomputed sums and payment flags in the deficit arbiters, form both
-steps of a counter ahead of a late select, and let queue storage take push data in every cycle. On the RTL of commit
-1ccb099 the count is 324, all in ``gdv_top``. The sequencer has none.
+Because slack moves between runs, a path that meets the clock by less than 10% of the period (190 ps) after
+synthesis is treated as failing and fixed in the RTL. The clock is not relaxed, and the constraints still hold no
+timing exception. Before release 1.0 four passes of RTL fixes took the count of such endpoints from 2,027 to 495, and
+taking the host W ready from the host's own registers took it to 321 at release 1.0 (commit 714ac40). The fixes
+register decodes and picks, hold queue heads in registers, keep precomputed sums and payment flags in the deficit
+arbiters, form both steps of a counter ahead of a late select, and let queue storage take push data in every cycle.
+The count was 324 on commit 1ccb099, all in ``gdv_top``. On commit d9915e8 it is 513 in ``gdv_top`` and 2 in the
+sequencer, and none of them has been fixed yet.
 
-.. list-table:: Endpoints under 190 ps, commit 1ccb099
+.. list-table:: Endpoints under 190 ps, commit d9915e8
    :header-rows: 1
    :widths: 60 20 20
 
    * - Start and end registers
      - Endpoints
      - Worst slack
-   * - Read order pick (``u_order/picked_q``) into the one-hot pick register
-     - 15
-     - +19 ps
-   * - Window enables (``u_apb/win_en_q``) into the ingress window busy counts
-     - 125
-     - +40 ps
-   * - Outbound record message valid (``rec_msg_valid_q``) into the outbound port's AW register
-     - 60
-     - +77 ps
-   * - Outbound B queue pointer into the write lookup entry count and the firmware fault register
-     - 36
-     - +87 ps
-   * - Outbound fake R valid into the firmware fault register and the read lookup entry count
-     - 3
-     - +129 ps
-   * - Window enables into the ingress stream entry and dead registers
-     - 36
-     - +140 ps
-   * - AW queue head of one host in the scheduler into the AW queue heads of the others
-     - 49
-     - +179 ps
+   * - Input ``host_link_up`` into the flush unit's batch record registers (``u_batch/record_q``)
+     - 93
+     - -16.7 ps
+   * - Outbound fake R valid (``fake_r_valid_q``) into the firmware fault register
+     - 7
+     - +88 ps
+   * - Input ``host_link_up`` into the flush unit's record register (``u_flush/rec_q``)
+     - 92
+     - +99 ps
+   * - Outbound B queue pointer into the firmware fault register and the write lookup entry count
+     - 24
+     - +106 ps
+   * - AW queue head valid of one host in the scheduler into the AW queue head of another
+     - 52
+     - +166 ps
+   * - Input ``apb_pwdata`` into the window registers of the APB management file (``u_apb/win_q``)
+     - 224
+     - +167 ps
+   * - Input ``host_link_up`` into the outbound port's AW register and read outstanding count
+     - 19
+     - +170 ps
+   * - Window enables (``u_apb/win_en_q``) into the ingress stream entry register
+     - 2
+     - +180 ps
+   * - Sequencer state (``u_seq/state_q``) into its next count register, ``gdv_drain``
+     - 2
+     - +143 ps
 
-The worst path runs from ``picked_q`` of one host's read order to its ``pick_onehot_q`` through 28 gates. The
-``host_link_up`` group of release 1.0 no longer appears.
+The flush unit and the top level have the same RTL as at commit 1ccb099, where no endpoint from ``host_link_up`` was
+under 190 ps. The window enables into the ingress window busy counts (125 endpoints at +40 ps on commit 1ccb099) and
+the read order pick (15 endpoints at +19 ps) no longer appear.
 
 Equivalence and gate level
 --------------------------
@@ -290,8 +307,8 @@ it takes. A unit passes only on a proof. A difference, a refused input, or a sea
 (``EQUIV_WALL``, in seconds) fails the target.
 
 The units are proved separately, two at a time (``EQUIV_JOBS``), and the list can be changed with ``EQUIV_UNITS``.
-A proof of the whole block as one unit (557,038 cells) ended after 34 minutes without an answer, because no partner
-was found for the registers of the reset synchronizer and 4,780 others.
+Before release 1.0, a proof of the whole block as one unit (557,038 cells) ended after 34 minutes without an answer,
+because no partner was found for the registers of the reset synchronizer and 4,780 others.
 
 ``gdv_drain`` holds its own reset synchronizer, whose last register drives the clears of every other register. With
 registers free, the checker finds no partner for that register and stops without an answer, on ``gdv_drain`` and on
@@ -344,11 +361,14 @@ sequencer netlist, because the two were synthesized apart. Three checks are run.
        test checks the quiesce, the log burst and its B, ``drain_done`` and ``drain_ok``, the registers in DONE, every
        write accepted before the drain point in the snapshot, and the release.
 
-Each check was seen to fail when it should. A netlist of gdv_flush with one AND2 cell changed to an OR2 was reported
-as different, and so was a routed netlist of gdv_drain with one AND2 cell of its sequence changed to an OR2. The
-reset testbench run on the RTL without asserting ``rst_n`` reported 12 of the 22 control ports of the bridge as
-unknown. Run on the synthesized netlists of commit 1ccb099 without asserting ``rst_n``, it reported 25 of the 32
-ports, among them 6 of the 9 ports of the sequencer.
+Each check was seen to fail when it should. Before release 1.0, a netlist of gdv_flush with one AND2 cell changed to
+an OR2 was reported as different, and the reset testbench run on the RTL without asserting ``rst_n`` reported 12 of
+the 22 control ports of the bridge as unknown. On commit 1ccb099 a routed netlist of gdv_drain with one AND2 cell of
+its sequence changed to an OR2 was reported as different. On commit d9915e8 the same change to another AND2 cell of
+the sequence left the checker without an answer (a difference at ``apb_prdata[0]`` among registers that it could not
+pair), and the unit failed. Run on the synthesized netlists of commits 1ccb099 and d9915e8 without asserting
+``rst_n``, the reset testbench reported 25 of the 32 ports as unknown each time, among them 6 of the 9 ports of the
+sequencer.
 
 Layout
 ------
@@ -360,14 +380,14 @@ if any of them misses. It then runs ``make equiv`` and ``make gate`` on the rout
 ``FLOW_HOME`` must name the flow scripts.
 
 The bridge is laid out unit by unit, because it holds over half a million cells. A run of the whole bridge on four
-cores was stopped after 41 minutes in clock tree synthesis, with placement alone having taken 25 minutes. Each of the
-seven units (gdv_host_ingress, gdv_wr_tracker, gdv_flush, gdv_mem_sched, gdv_resp_route, gdv_outbound and gdv_regs)
-is synthesized at full size as its own top and laid out from the same settings and constraints, so its ports take the
-budgets of the block's ports. The four host ingress instances are the same module, and one is laid out. The top-level
-glue and the bridge's reset synchronizer are not laid out alone. The drain sequencer is small and is laid out whole,
-with its own reset synchronizer, as an eighth unit. Three units are laid out at a time (``PNR_JOBS``) on three cores
-each (``PNR_CORES``). ``PNR_UNITS`` names the units to lay out, so that a release can lay out again only the units
-whose RTL changed, and the equivalence check then takes the same units.
+cores was stopped before release 1.0 after 41 minutes in clock tree synthesis, with placement alone having taken 25
+minutes. Each of the seven units (gdv_host_ingress, gdv_wr_tracker, gdv_flush, gdv_mem_sched, gdv_resp_route,
+gdv_outbound and gdv_regs) is synthesized at full size as its own top and laid out from the same settings and
+constraints, so its ports take the budgets of the block's ports. The four host ingress instances are the same module,
+and one is laid out. The top-level glue and the bridge's reset synchronizer are not laid out alone. The drain
+sequencer is small and is laid out whole, with its own reset synchronizer, as an eighth unit. Three units are laid out
+at a time (``PNR_JOBS``) on three cores each (``PNR_CORES``). ``PNR_UNITS`` names the units to lay out, so that a
+release can lay out again only the units whose RTL changed, and the equivalence check then takes the same units.
 
 Every file of a run is kept under ``build/pnr/<unit>/``.
 
@@ -428,8 +448,9 @@ constraints in ``syn/gdv.sdc`` and four scripts hooked into the flow.
 
 The macro pins sit on M4 at the macro edge, and the fakeregfile macros carry their own M4 power rails 0.048 um behind
 them. Where a track of M5 falls just inside the pin edge, the router drops its via onto the pin and the via's
-enclosure comes within spacing of those rails. gdv_wr_tracker left between 6 and 365 violations at such a column
-before the macros were moved, and 1,295 in a run that placed every pin edge 8 nm past a track on purpose.
+enclosure comes within spacing of those rails. Before release 1.0, gdv_wr_tracker left between 6 and 365 violations at
+such a column before the macros were moved, and 1,295 in a run that placed every pin edge 8 nm past a track on
+purpose.
 
 Reset pins are left untimed until placement has buffered the reset net, which reaches every register. Timed as one
 unbuffered net, it fails recovery by hundreds of nanoseconds at the floorplan, and the floorplan repair then upsizes
@@ -444,13 +465,20 @@ a corner or a figure is missing or cannot be read.
 Results
 ~~~~~~~
 
-The units whose RTL changed since release 1.0 (commit 714ac40), and the drain sequencer, were laid out on the RTL of
-commit 1ccb099, two at a time on two cores each, by ``make pnr-unit-<unit>`` with ``PNR_JOBS=2`` and
-``PNR_CORES=2``. ``make equiv`` then proved the six routed netlists, two at a time on two threads each, in 148 s.
-gdv_resp_route and gdv_outbound were not laid out again, because their RTL has not changed, and their rows are those
-of release 1.0, laid out three at a time on three cores each. In every unit every net was routed and the detailed
-router left no violation. The routed cell count leaves out tap and filler cells and includes the buffers and the
-clock tree added by the flow. Slack is the worst over all paths at each corner after extraction.
+The three units whose RTL changed since commit 1ccb099 (gdv_host_ingress, gdv_regs and gdv_drain) were laid out on
+the RTL of commit d9915e8 by one run of ``make pnr`` with ``PNR_UNITS`` naming them, three at a time on two cores
+each (``PNR_JOBS=3``, ``PNR_CORES=2``, ``SYNTH_THREADS=2``). The run then proved the three routed netlists, two at a
+time on two threads each, and ran ``make gate``. It passed and took 11 minutes 24 seconds in all.
+
+gdv_wr_tracker, gdv_flush and gdv_mem_sched were not laid out again, because their RTL on commit d9915e8 is the same
+as on commit 1ccb099. Their rows are those of commit 1ccb099, laid out two at a time on two cores each by ``make
+pnr-unit-<unit>``, after which ``make equiv`` proved the six routed netlists of that commit in 148 s.
+gdv_resp_route and gdv_outbound have not changed since release 1.0, and their rows are those of release 1.0, laid out
+three at a time on three cores each.
+
+In every unit every net was routed and the detailed router left no violation. The routed cell count leaves out tap
+and filler cells and includes the buffers and the clock tree added by the flow. Slack is the worst over all paths at
+each corner after extraction.
 
 .. list-table:: Layout by unit
    :header-rows: 1
@@ -467,16 +495,38 @@ clock tree added by the flow. Slack is the worst over all paths at each corner a
      - Flow (min)
      - Equivalence (s)
    * - gdv_host_ingress
-     - 1ccb099
-     - 21,303
-     - 29,535
-     - 3,633
-     - +474.9
-     - +75.1
-     - +845.6
-     - +30.5
-     - 3.0
+     - d9915e8
+     - 21,003
+     - 29,464
+     - 3,618
+     - +509.9
+     - +73.4
+     - +1,002.6
+     - +24.5
+     - 2.4
      - 18
+   * - gdv_regs
+     - d9915e8
+     - 72,810
+     - 102,146
+     - 13,869
+     - +214.5
+     - +82.8
+     - +705.1
+     - +37.7
+     - 6.0
+     - 81
+   * - gdv_drain
+     - d9915e8
+     - 7,399
+     - 9,013
+     - 1,274
+     - +671.5
+     - +66.8
+     - +920.0
+     - +30.8
+     - 1.4
+     - 12
    * - gdv_wr_tracker
      - 1ccb099
      - 137,231
@@ -510,28 +560,6 @@ clock tree added by the flow. Slack is the worst over all paths at each corner a
      - +14.8
      - 5.2
      - 18
-   * - gdv_regs
-     - 1ccb099
-     - 72,728
-     - 103,588
-     - 13,970
-     - +230.8
-     - +79.4
-     - +719.9
-     - +36.8
-     - 9.3
-     - 96
-   * - gdv_drain
-     - 1ccb099
-     - 7,368
-     - 9,084
-     - 1,278
-     - +744.3
-     - +72.3
-     - +941.0
-     - +33.7
-     - 1.3
-     - 12
    * - gdv_resp_route
      - 714ac40
      - 168,008
@@ -555,11 +583,13 @@ clock tree added by the flow. Slack is the worst over all paths at each corner a
      - 5.1
      - 14
 
-The worst WC setup path of gdv_wr_tracker runs from the input ``ingress_tracker_seg`` to the stage-2 segment
-register (``seg_s2_q``) through 21 logic cells and 29 hold buffers, which take about 1,070 ps at WC. The buffers
-were added to meet the BC hold check of the 20 ps minimum input delay against the delay of the clock tree (about
-350 ps at WC). Every input of a unit laid out alone carries this check. In release 1.0 the same unit had +98 ps.
+On commit 1ccb099 the worst WC setup path of gdv_wr_tracker runs from the input ``ingress_tracker_seg`` to the
+stage-2 segment register (``seg_s2_q``) through 21 logic cells and 29 hold buffers, which take about 1,070 ps at WC.
+The buffers were added to meet the BC hold check of the 20 ps minimum input delay against the delay of the clock tree
+(about 350 ps at WC). Every input of a unit laid out alone carries this check. At release 1.0 the same unit had +98
+ps.
 
-``make gate`` on the netlists of ``make synth`` (commit 1ccb099) passed its three checks: the reset from unknown
-values (34 s), ``flush_record`` (2 s) and ``drain_load`` (17 s), after a build of the harness of 180 s. The drain
-test measured 475 cycles from trigger to acknowledge and 721 to done, as it does on the RTL.
+``make gate`` in the same run of ``make pnr`` synthesized ``gdv_top`` (129 s) and ``gdv_drain`` (1 s) on commit
+d9915e8, as ``make synth`` does, and passed its three checks: the reset from unknown values (16 s),
+``flush_record`` (1 s) and ``drain_load`` (8 s), after a build of the harness of 59 s. The drain test measured 475
+cycles from trigger to acknowledge and 721 to done, as it does on the RTL of the same commit.
