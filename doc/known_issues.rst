@@ -14,34 +14,21 @@ Missed targets
 
    * - Target
      - Best figure and reason
-   * - Timing margin after synthesis
-     - Every path should meet 1,876 ps with at least 190 ps (10% of the period) to spare, because slack moves by about
-       100 ps between synthesis runs. ``make synth`` gives +36 ps worst setup slack with no failing endpoint, +4 ps
-       by the layout estimate, and 321 endpoints under 190 ps. The worst 121 start at the ``host_link_up`` input with
-       its full input budget and end in the outbound port's AW register and job queue. Every unit meets timing at
-       both corners after layout. The groups are listed in the synthesis document.
-
-Drain sequencer not yet closed
-------------------------------
-
-The drain sequencer and the bridge's quiesce and status ports are in this revision with their specification, their
-protocol model, their bound checkers, their top-level tests and ten mutant rows in CI. The sequencer is not yet part
-of a release, because these steps of its closure are not finished:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Step
-     - State
-   * - Proofs
-     - The sequencer's done, request and trigger properties are proved (``make formal``), with DRAIN_FILTER,
-       DRAIN_LIMIT and LOG_LIMIT of 2 or less. No proof covers the bridge's quiesce yet, whose properties are checked
-       as concurrent assertions in simulation only.
-   * - Synthesis, layout and gate level
-     - ``make synth``, ``make pnr``, ``make equiv`` and ``make gate`` were not run on this revision. The sequencer has
-       not been laid out, the bridge units whose RTL changed have not been laid out again, and no gate-level drain test
-       exists.
+   * - Setup slack after synthesis
+     - Every path should meet 1,876 ps with no negative slack, and with 190 ps (10% of the period) to spare as the
+       aim, because slack moves by 100 ps and more between synthesis runs of nearly the same RTL. ``make synth``
+       gives gdv_top -16.7 ps worst setup slack on 16 endpoints and 513 endpoints under 190 ps, while the
+       synthesis tool's own estimate of the layout meets the clock with 1 ps to spare. Every failing endpoint is
+       the flush unit's record register of one group (``u_batch/record_q``), reached from the ``host_link_up``
+       input with its full input budget of 375 ps through the link-down handling of the flush rings and the
+       outbound record request. The flush unit's RTL is that of the run before, where no endpoint from
+       ``host_link_up`` was under 190 ps. Three changes were tried. The window busy count now adds its increment a
+       cycle late, which removed a path from the window enables to the count that had reached -49 ps. Loading the
+       record register whenever it has room made the record path worse (-83 ps), and loading it with the link
+       state left out of the room removed the record path but moved the worst slack to -118 ps in the register
+       file and the read return, whose RTL had not changed, so both were taken back. The synthesis tool's higher
+       effort gave -45.7 ps. Every unit meets timing at both corners after layout (``make pnr``), and the drain
+       sequencer meets the clock after synthesis with 143 ps to spare.
 
 Checks outside CI
 -----------------
@@ -55,14 +42,15 @@ Checks outside CI
    * - ``make synth``
      - Synthesis of the full design takes about six minutes and 2 GB. It is run by hand before a release.
    * - ``make pnr``
-     - Layout of the seven units, each with its own synthesis, then the equivalence check and the gate-level test,
-       takes about 21 minutes on eight cores and needs about 20 GB of disk. It is run by hand before a release.
+     - Layout of the seven units and the drain sequencer, each with its own synthesis, then the equivalence check
+       and the gate-level tests, takes about 25 minutes on eight cores and needs about 25 GB of disk. It is run by
+       hand before a release, for the units whose RTL changed (``PNR_UNITS``).
    * - ``make model``
      - The protocol models run outside CI by design. The flush model with two clears takes about eight minutes and
        is run by hand after a change to the clear rules.
    * - ``make mutant-equiv``
      - The equivalence proofs of mutant rows 02, 30 and 45 take a few minutes each. They are run when the lines of
-       those rows change.
+       those rows or the files that the proofs read change.
    * - Quiesce model with two log IDs
      - The quiesce model run by ``make model`` keeps one log AWID. The run with two AWIDs, which lets bursts of
        different drains pass each other, takes about ten minutes and is run by hand after a change to the log rules.
@@ -106,3 +94,16 @@ Weaknesses
    * - The log's own result
      - The log cannot carry the result of its own write, so a log that reads as protected can belong to a drain whose
        ``drain_ok`` was low because the log write itself failed or timed out.
+   * - Quiesce proof environment
+     - The bridge's quiesce proof (``top_quiesce``) takes the idle flags of the ordering point and the flush unit as
+       proved by ``wr_tracker_idle`` and ``flush_idle``. Those proofs hold under the interface assumptions of the
+       unit proofs, which no proof checks on the bridge. That the acknowledge stays high while the request does,
+       and that the W buffer and the scheduler are empty at the acknowledge, are checked only by assertions in
+       simulation.
+   * - Acknowledge in the cycle the request falls
+     - The drain proofs assume that the bridge's acknowledge does not fall in the cycle in which the request falls.
+       This is checked only by an assertion in simulation. Without it ``drain_request`` still passes and
+       ``drain_done`` took 249 s, too close to the proof time limit.
+   * - Mutant rows 31 to 33
+     - A draw with the recorded seed and commit now gives other lines, and the options of that draw were not
+       recorded, so these three rows cannot be drawn again. They stay in the table with their verdicts.

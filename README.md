@@ -83,8 +83,9 @@ bridge, the sequencer and the fabric model.
 and checks the test plan's cover points and the checkers' cover properties. `make formal` runs the proofs and their
 concurrent twins in simulation, and `make mutants` runs the 40 deliberate test bugs of the mutant table.
 
-Outside CI, `make synth` synthesizes the full design for ASAP7, `make pnr` lays out the seven units and then runs
-`make equiv` (equivalence of each unit's netlist with its RTL) and `make gate` (the synthesized block at gate level),
+Outside CI, `make synth` synthesizes the bridge and the drain sequencer at full size for ASAP7, `make pnr` lays out
+the seven bridge units and the whole sequencer (`PNR_UNITS` names a subset) and then runs `make equiv` (equivalence
+of each unit's routed netlist with its RTL) and `make gate` (the synthesized bridge and sequencer at gate level),
 `make model` runs the protocol models and `make mutant-equiv` the equivalence proofs of three mutant rows. The tools
 that run each step, and their versions, are listed in tools/README.rst.
 
@@ -99,10 +100,9 @@ that run each step, and their versions, are listed in tools/README.rst.
 
 ## Results
 
-Each figure above the synthesis rows was measured on the RTL of this revision by the make target named beside it.
-The synthesis, layout, equivalence and gate-level rows are those of release 1.0 (commit 714ac40), before the drain
-sequencer and the bridge's quiesce and status ports were added, and were not run again on this revision.
-doc/synthesis.rst gives those runs in full.
+Each figure was measured on the RTL of this revision by the make target named beside it, except where the row names
+an earlier commit whose RTL of that unit is the same. doc/synthesis.rst gives the synthesis, layout, equivalence and
+gate-level runs in full.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -121,18 +121,17 @@ doc/synthesis.rst gives those runs in full.
 | Drain of an idle bridge: cycles from trigger to acknowledge and to done | no target | 4 and 250 cycles | `make test` (drain_idle) |
 | Lines and branches of `rtl/`, the drain sequencer included | at least 90% each | 99.0% of lines, 98.5% of branches, every cover point and cover property reached, no waiver | `make coverage` |
 | Mutant rows killed or proved equivalent | every row | 37 killed, 3 proved equivalent, none waived | `make mutants`, `make mutant-equiv` |
-| Proofs at 2 hosts, 2 groups, 8 trackers | pass | bridge: 4 unbounded, 1 bounded (depth 8); drain sequencer: 2 unbounded; all pass | `make formal` |
+| Proofs at 2 hosts, 2 groups, 8 trackers | pass | bridge: 7 unbounded, 1 bounded (depth 8), the quiesce among them; drain sequencer: 2 unbounded; all pass | `make formal` |
 | Protocol models | no error, no deadlock | flush and ordering-point models pass (release 1.0); the quiesce model passes, 7.7 million states | `make model` |
-| Worst setup slack at 1,876 ps, ASAP7 slow corner, after synthesis | no negative slack, 190 ps aimed for | +36 ps (+4 ps by the layout estimate), 321 endpoints under 190 ps | `make synth` |
-| Cells and area including RAM macros | none | 573,412 cells, 99,204 um2 | `make synth` |
-| Layout at WC and BC, unit by unit | every net routed, no router violation, no negative slack | all 7 units pass (worst WC setup +98 ps, worst BC hold +19 ps) | `make pnr` |
-| Routed netlist equal to the RTL | proved | all 7 units proved | `make pnr` (`make equiv`) |
-| Synthesized block at gate level | flush_record passes, control outputs known after reset | both pass | `make pnr` (`make gate`) |
+| Worst setup slack at 1,876 ps, ASAP7 slow corner, after synthesis | no negative slack, 190 ps aimed for | bridge: -16.7 ps on 16 endpoints (+1 ps by the layout estimate), 513 endpoints under 190 ps; sequencer: +143 ps, 2 under 190 ps | `make synth` |
+| Cells and area including RAM macros | none | bridge: 571,505 cells, 98,945 um2; sequencer: 7,308 cells, 1,135 um2 | `make synth` |
+| Layout at WC and BC, the bridge unit by unit and the sequencer whole | every net routed, no router violation, no negative slack | all 8 pass (worst WC setup +8.5 ps, worst BC hold +14.8 ps); resp_route and outbound laid out at release 1.0, wr_tracker, flush and mem_sched at 1ccb099, with the same RTL | `make pnr` |
+| Routed netlist equal to the RTL | proved | all 8 proved | `make pnr` (`make equiv`) |
+| Synthesized bridge and sequencer at gate level | flush_record and drain_load pass, control outputs known after reset | all three pass | `make pnr` (`make gate`) |
 
-The bridge is at release 1.0, and this revision adds the drain sequencer and the bridge's quiesce and status ports
-to it. The CI targets were run on this revision on a clean clone with an empty home folder, and the quiesce model
-and the equivalence proof of mutant row 45 by hand. The other protocol models and the proofs of rows 02 and 30 were
-run for release 1.0, and the lines and rules they check have not changed since. The sequencer is not yet part of a
-release: the bridge's quiesce has no proof, the sequencer has no layout and no gate-level test, and the bridge
-units whose RTL changed have not been laid out again. doc/known_issues.rst lists these steps, the one missed
-target of release 1.0 (321 endpoints under 190 ps of setup slack after synthesis) and the weaknesses that remain.
+This revision is release 1.1: the bridge of release 1.0 with the drain sequencer and the bridge's quiesce and status
+ports. The CI targets were run on this revision on a clean clone with an empty home folder, and `make synth`,
+`make pnr` (for the units whose RTL changed) and the equivalence proof of mutant row 45 by hand. The protocol models
+and the proofs of mutant rows 02 and 30 were run for earlier revisions, and the lines and rules they check have not
+changed since. doc/known_issues.rst lists the one missed target, the negative setup slack of the bridge after
+synthesis, and the weaknesses that remain.
