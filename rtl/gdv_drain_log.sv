@@ -322,5 +322,4 @@ module gdv_drain_log
   assign log_wstrb           = '1;
   assign log_wlast           = w_last_q;
 
-
 endmodule
