@@ -1213,6 +1213,87 @@ with ``last_error`` low speaks for the group's persistent writes as in `Completi
 ``error_pending`` tells that some persistent write of the group since then, or before a pending GRP_ERR clear, was
 lost.
 
+Mirroring engine
+----------------
+
+The synchronous mirroring engine sits between the memory master above and the appliance fabric, and copies every
+persistent write to a partner appliance over the mirror link. Its behaviour is described in the mirroring engine
+specification. Its ports are listed here. Widths are those of the full-size build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 50
+
+   * - Signal
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Clock and asynchronous active-low reset, shared with the bridge
+   * - ``bmem_aw*``, ``bmem_w*``, ``bmem_b*``, ``bmem_ar*``, ``bmem_r*``
+     - slave
+     - 
+     - The bridge's memory master of `Memory master`_, with the same signals, widths and meaning
+   * - ``mem_aw*``, ``mem_w*``, ``mem_b*``, ``mem_ar*``, ``mem_r*``
+     - master
+     - 
+     - To the fabric, with the signals, widths and meaning of `Memory master`_. ``bready`` and ``rready`` are held
+       high out of reset.
+   * - ``link_awvalid``, ``link_awready``
+     - out, in
+     - 1
+     - Link write address handshake
+   * - ``link_awid``
+     - out
+     - 7
+     - The AWID of the bridge's write
+   * - ``link_awaddr``
+     - out
+     - 64
+     - MIRROR_BASE as bits 63:52, the memory address as bits 51:0
+   * - ``link_awlen``, ``link_awsize``, ``link_awburst``
+     - out
+     - 8, 3, 2
+     - As on the fabric
+   * - ``link_awuser``
+     - out
+     - 1
+     - Persistent, always 1
+   * - ``link_wvalid``, ``link_wready``, ``link_wdata``, ``link_wstrb``, ``link_wlast``
+     - out, in, out, out, out
+     - 1, 1, 512, 64, 1
+     - Link write data
+   * - ``link_bvalid``, ``link_bready``, ``link_bid``, ``link_bresp``
+     - in, out, in, in
+     - 1, 1, 7, 2
+     - Link write response. ``link_bready`` is held high out of reset.
+   * - ``mirror_link_up``
+     - in
+     - 1
+     - The partner can be reached, a level from the link controller
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1
+     - APB4 control of the engine's own register file
+   * - ``apb_paddr``
+     - in
+     - 8
+     - Byte address of the register
+   * - ``apb_pwdata``, ``apb_pstrb``, ``apb_pprot``
+     - in
+     - 32, 4, 3
+     - Write data, strobes and protection (ignored)
+   * - ``apb_pready``, ``apb_prdata``, ``apb_pslverr``
+     - out
+     - 1, 32, 1
+     - APB4 response
+   * - ``mirror_irq``
+     - out
+     - 1
+     - Interrupt to firmware, a level
+
 Limits
 ------
 

@@ -28,7 +28,6 @@ package gdv_mirror_pkg;
   localparam int unsigned MIRROR_BLOCK_W = MEM_ADDR_W - BLOCK_LSB;
   localparam int unsigned MIRROR_TIMEOUT_W = 24;
   localparam int unsigned MIRROR_COUNTER_W = 32;
-  localparam int unsigned MIRROR_B_LATENCY = 2;
 
   // reset values
   localparam logic [MIRROR_TIMEOUT_W-1:0] MIRROR_TIMEOUT_RESET = 24'h10_0000;
