@@ -187,3 +187,67 @@ specification and the bridge specification as they now stand.
      - medium
      - The sequencer keeps one owed-B bit per AWID and offers a burst only when no earlier burst of its AWID owes a B.
      - ``drain_log_id_wrap``; quiesce model; sequencer checker
+
+The plan of the synchronous mirroring engine was reviewed the same way from the requirements, the plans of the bridge
+and the drain sequencer, and the engine's plan. Each case is fixed in the mirroring engine specification as it now
+stands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - The overlap check was a hashed counting table. With four hosts writing random blocks and about 20 mirrored
+       writes outstanding per ID, an AW hits a nonzero counter of another ID about a fifth of the time, and each hit
+       holds the whole AW channel for a link round trip, so memory W utilization falls to about 25%. With host 0's
+       link B held 50 us, the other hosts soon hit its counters and stop for the whole 50 us.
+     - high
+     - The check is exact, a 256-entry table of the blocks and IDs of outstanding persistent writes. Only a true
+       cross-ID overlap holds, a limit with its own test, and mirrored throughput and isolation are the engine's own
+       targets.
+     - ``perf_mirror_throughput``, ``perf_mirror_isolation``, ``mirror_overlap_hold``
+   * - M2
+     - Host 1's mirrored write to block X is failed by a break while its link copy is still queued in the link
+       controller. Firmware resumes at once, host 2 writes X, and the link delivers host 2's copy before the owed one,
+       so the partner keeps the old data while the local copy and host 2's flush say the new.
+     - high
+     - SYNC is entered only while the link is up and no link burst is outstanding, owed ones included, otherwise
+       PSLVERR. MIRROR_STATE shows outstanding and owed bursts.
+     - ``mirror_resume_refused``; completion model
+   * - M3
+     - A persistent write leaves the overlap check in BROKEN and goes to the fabric only. Firmware copies and resumes,
+       then the write's fabric B returns OKAY in SYNC and the host's flush succeeds, although the write was neither
+       mirrored nor covered by the copy.
+     - high
+     - A write's treatment is fixed when it leaves the check. A persistent write that leaves it in BROKEN is answered
+       SLVERR whatever the state at completion, and counted in MIRROR_MISSED.
+     - ``mirror_broken_then_resume``; completion model
+   * - M4
+     - The link hangs with 40 mirrored writes of one ID waiting and firmware clears EN. The timeout ran only in SYNC,
+       so nothing fails those writes and the host's B, trackers, flushes and a later drain stall for good. An AW that
+       leaves the check in a break cycle could also escape the break.
+     - high
+     - The timeout runs in every state while a mirrored write waits for its link B and fails that ID's waiting writes.
+       It is a break only in SYNC. A break also fails the write that leaves the check in its cycle.
+     - ``mirror_hang_en_cleared``, ``mirror_hang_timeout``, ``drain_mirror_hang``; completion model
+   * - M5
+     - A timeout or link-down break falls in the cycle in which the oldest waiting write's link B arrives. The write is
+       counted as owed and its B is matched as well, so the owed count is one too high. After RESUME the next write's
+       OKAY link B is dropped as owed, that write times out, and every later RESUME repeats this until reset.
+     - high
+     - A link B in the break cycle is matched first, and only writes still waiting after it are counted as owed. A
+       checker asserts that the owed count never exceeds the ID's outstanding link bursts.
+     - ``mirror_break_cycle_b``; completion model; engine checker
+   * - M6
+     - Found while fixing M2. Host 0's persistent write to block X is outstanding unmirrored in OFF when firmware sets
+       EN, and host 1 then writes X mirrored. The fabric may apply the two in either order while the partner sees only
+       host 1's, so the copies differ with both writes answered OKAY.
+     - high
+     - The table holds every outstanding persistent write in every state, mirrored or not, and a mirrored AW waits for
+       any of another ID to its block.
+     - ``mirror_en_unmirrored_outstanding``; overlap model
