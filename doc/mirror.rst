@@ -17,8 +17,8 @@ Clock and reset
 The engine runs on the bridge's clock, ``clk``, and is reset by the same ``rst_n`` as the bridge, the drain sequencer,
 the fabric and the link controller. The release of ``rst_n`` is synchronized over two clock edges. While the engine is
 in reset every VALID and READY output, ``apb_pready`` and ``mirror_irq`` are low, so no port accepts a transfer.
-``mem_bready``, ``mem_rready`` and ``link_bready`` stay low for one cycle longer than the other READY outputs and are
-then held high until the next reset. After a reset the state is OFF, every register holds its reset value and every
+Every READY output is driven from a flop and rises no earlier than the cycle after the synchronized release.
+``mem_bready``, ``mem_rready`` and ``link_bready`` are then held high until the next reset. After a reset the state is OFF, every register holds its reset value and every
 ring, table and queue is empty. A transfer presented in the first cycle after ``rst_n`` rises waits for its READY and
 then completes normally. A reset of the engine alone is not a case, because the reset is shared.
 
