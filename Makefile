@@ -19,15 +19,16 @@ UNIT_SEEDS := 1 2 3
 # units whose mutant rows run in make mutants
 MUTANT_UNITS ?= ingress tracker flush sched route regs outbound drain
 
-# the sequencer alone leaves most parameters of the bridge package unused
+# the sequencer and the mirroring engine, each alone, leave most parameters of the bridge package unused
 DRAIN_LINT_WAIVERS := -Wno-UNUSEDPARAM
+MIRROR_LINT_WAIVERS := -Wno-UNUSEDPARAM
 
 .PHONY: all lint elab test unit-test model-test top-test model synth coverage clean
 
 all: lint elab test
 
-# lint: the bridge and the drain sequencer, each at full size and at the small size used by the proofs, and the
-# rtl formatting
+# lint: the bridge, the drain sequencer and the mirroring engine, each at full size and at the small size used by
+# the proofs, and the rtl formatting
 lint:
 	$(VERILATOR) --lint-only -Wall -F $(RTL_LIST) --top-module gdv_top
 	$(VERILATOR) --lint-only -Wall -DGDV_SMALL -F $(RTL_LIST) --top-module gdv_top
@@ -37,16 +38,22 @@ lint:
 	$(VERILATOR) --lint-only -Wall $(DRAIN_LINT_WAIVERS) -DGDV_SMALL -F rtl/common.f -F rtl/drain.f --top-module gdv_drain
 	$(SLANG) -q -F rtl/common.f -F rtl/drain.f --top gdv_drain
 	$(SLANG) -q -DGDV_SMALL -F rtl/common.f -F rtl/drain.f --top gdv_drain
+	$(VERILATOR) --lint-only -Wall $(MIRROR_LINT_WAIVERS) -F rtl/common.f -F rtl/mirror.f --top-module gdv_mirror
+	$(VERILATOR) --lint-only -Wall $(MIRROR_LINT_WAIVERS) -DGDV_SMALL -F rtl/common.f -F rtl/mirror.f --top-module gdv_mirror
+	$(SLANG) -q -F rtl/common.f -F rtl/mirror.f --top gdv_mirror
+	$(SLANG) -q -DGDV_SMALL -F rtl/common.f -F rtl/mirror.f --top gdv_mirror
 	@command -v $(VERIBLE_FORMAT) >/dev/null || { echo "lint: $(VERIBLE_FORMAT) not found"; exit 1; }
 	@status=0; for file in rtl/*.sv rtl/asap7/*.sv; do \
 	  $(VERIBLE_FORMAT) --flagfile=.verible-format.flags --verify $$file > /dev/null 2>&1 \
 	    || { echo "lint: $$file is not formatted"; status=1; }; \
 	done; exit $$status
 
-# elab: the bridge and the drain sequencer, each as its own top
+# elab: the bridge, the drain sequencer and the mirroring engine, each as its own top. The engine's list is read
+# after the bridge's, which holds the common files.
 elab:
 	$(call ELAB_CMD,gdv_top)
 	$(call ELAB_CMD,gdv_drain)
+	$(call ELAB_CMD,gdv_mirror) -F rtl/mirror.f
 
 # unit testbenches, then the top-level suite; every test leaves one line in $(RESULTS)
 test:

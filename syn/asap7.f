@@ -16,4 +16,5 @@
 -F ../rtl/regs.f
 -F ../rtl/outbound.f
 -F ../rtl/drain.f
+-F ../rtl/mirror.f
 ../rtl/gdv_top.sv
