@@ -1,0 +1,4 @@
+// units of the mirroring engine
+gdv_mirror_fork_chk.sv
+// top of the mirroring engine
+gdv_mirror_chk.sv
