@@ -161,10 +161,9 @@ module gdv_mirror_fork
     end
   end
 
-  // The ready comes from flops only, so the overlap check can use it late in its stage. The fabric aw register
-  // must then be empty, because a write's AW is offered in the cycle after it leaves the check, so writes leave
-  // at most every second cycle.
-  assign fork_haz_ready = open_q && !aw_valid_q && !link_aw_full && !decision_full;
+  // mem_awready reaches the overlap check's issue late in its cycle, so a write can leave in the cycle its
+  // predecessor's AW is taken and the fabric AW register still sees one write per cycle
+  assign fork_haz_ready = open_q && (!aw_valid_q || mem_awready) && !link_aw_full && !decision_full;
   assign issue_mirrored = haz_issue_valid && (haz_issue.kind == KIND_MIRRORED);
 
   // fabric aw register

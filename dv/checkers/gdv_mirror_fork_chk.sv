@@ -144,7 +144,7 @@ module gdv_mirror_fork_chk
   assert property (@(posedge clk) disable iff (reset) haz_issue_valid |=> mem_awvalid && (aw_payload[FABRIC] == $past(
       issue_fabric_aw
   )));
-  assert property (@(posedge clk) disable iff (reset) fork_haz_ready |-> !mem_awvalid && !link_aw_full);
+  assert property (@(posedge clk) disable iff (reset) fork_haz_ready |-> (!mem_awvalid || mem_awready) && !link_aw_full);
 
   // w taken only behind its burst's aw, and only with room on the sides it goes to
   assert property (@(posedge clk) disable iff (reset) bmem_wready |-> !decision_empty && !fab_skid_valid_q);
