@@ -35,7 +35,8 @@ Reads
 -----
 
 Reads pass unchanged. AR goes through a register slice to the fabric and R through a register slice back, each at one
-transfer per cycle and adding at most 2 cycles. Reads are not ordered against writes inside the engine, as the bridge
+transfer per cycle and adding at most 2 cycles. The R slice has no room to wait, so ``bmem_rready`` must be high
+whenever ``bmem_rvalid`` is, as the bridge holds it high out of reset. Reads are not ordered against writes inside the engine, as the bridge
 never issues a read to lines with a write of its host still waiting for B.
 
 Writes
