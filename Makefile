@@ -48,12 +48,11 @@ lint:
 	    || { echo "lint: $$file is not formatted"; status=1; }; \
 	done; exit $$status
 
-# elab: the bridge, the drain sequencer and the mirroring engine, each as its own top. The engine's list is read
-# after the bridge's, which holds the common files.
+# elab: the bridge, the drain sequencer and the mirroring engine, each as its own top
 elab:
 	$(call ELAB_CMD,gdv_top)
 	$(call ELAB_CMD,gdv_drain)
-	$(call ELAB_CMD,gdv_mirror) -F rtl/mirror.f
+	$(call ELAB_CMD,gdv_mirror)
 
 # unit testbenches, then the top-level suite; every test leaves one line in $(RESULTS)
 test:

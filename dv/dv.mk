@@ -3,7 +3,8 @@ TOP_OBJ := $(TOP_BUILD)/obj
 TOP_BIN := $(TOP_OBJ)/Vgdv_tb_top
 TOP_JOBS ?= $(if $(JOBS),$(JOBS),8)
 
-# the bridge with the drain sequencer (rtl/gdv.f takes in rtl/drain.f) and their checkers, joined by the testbench top
+# the bridge with the drain sequencer and the mirroring engine (rtl/gdv.f takes in rtl/drain.f and rtl/mirror.f)
+# and their checkers, joined by the testbench top
 TOP_FILE_LISTS ?= rtl/gdv.f dv/checkers/checkers.f
 
 TB_SOURCES := $(wildcard dv/tb/*.cpp)

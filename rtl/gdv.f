@@ -7,4 +7,5 @@
 -F regs.f
 -F outbound.f
 -F drain.f
+-F mirror.f
 gdv_top.sv

@@ -7,3 +7,4 @@
 -F outbound.f
 -F top.f
 -F drain.f
+-F mirror.f
