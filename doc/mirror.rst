@@ -424,6 +424,29 @@ Software use
 To start mirroring, firmware copies the local contents of every block that may be written to the partner, checks
 that MIRROR_STATE shows the link up and nothing outstanding, and sets EN. After a break it reads MIRROR_STATUS for the
 cause, waits until MIRROR_STATE shows no outstanding or owed link burst, copies every block written since the break
-(MIRROR_MISSED counts them), and writes RESUME. Hosts whose flushes reported an error during the break learn of it
-through GRP_ERR as for any memory error. To stop mirroring firmware clears EN, and outstanding mirrored writes
-complete as before.
+(MIRROR_MISSED counts the writes), and writes RESUME. Firmware copies a block only once every write to it that left
+the overlap check before the copy has been answered to the bridge, because a write still in flight could otherwise
+reach the fabric after the copy and leave the partner with older data. A link burst answered SLVERR may or may not
+have written the partner, so its block is copied like any other. Hosts whose flushes reported an error during the
+break learn of it through GRP_ERR as for any memory error. To stop mirroring firmware clears EN, and outstanding
+mirrored writes complete as before.
+
+Protocol models
+---------------
+
+Two Murphi models, run by ``make model``, check the engine's rules on small configurations.
+
+The completion model follows two IDs with two writes each to one block through the states, the link controller
+(OKAY, SLVERR, a hang and a link-down), the timeout in every state, EN and RESUME with their refusal rules, and
+firmware's copy before SYNC. It checks that each ID's Bs come in order, once each, that no mirrored write is answered
+OKAY without both copies OKAY, that the owed count equals the failed bursts still in flight and is zero in SYNC, that
+the copies are equal after a resume over every block whose last write was mirrored with both copies OKAY, and that
+the protocol never deadlocks. The last write to a block is the last to leave the overlap check. Fabric errors,
+registers, counters and cycle timing are left out, so a write that leaves in a break cycle is modelled as leaving just
+after the break.
+
+The overlap model steps the overlap check cycle by cycle with two IDs, two blocks, a table of three entries and rings
+of two slots. It checks that no write leaves mirrored while a persistent write of another ID to its block is
+outstanding, that no write is held without a true overlap except for an entry freed in its stage 1 cycle, that table
+entries are neither lost nor given twice, and that the pipeline never deadlocks. W, the fork's queues and MIRROR_HELD
+are left out, and SYNC may be entered in any cycle, which covers the refusal rules.
