@@ -178,7 +178,7 @@ module gdv_mirror_ring
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q <= 1'b0;
+      ready_q <= 1'b1;
     end else begin
       ready_q <= issue_valid ? ready_issue : ready_idle;
     end
@@ -234,9 +234,11 @@ module gdv_mirror_ring
     head_done = (count_q != '0) && head_q.fabric_in && ((head_q.kind != KIND_MIRRORED) || head_q.link_done);
     head_missed = (head_q.kind == KIND_BROKEN)
                   || ((head_q.kind == KIND_MIRRORED) && (!head_q.link_okay || (head_q.fabric_resp != RESP_OKAY)));
-    if (head_q.fabric_resp[1] || (head_q.kind == KIND_PLAIN)) begin
+    // a fabric EXOKAY counts as an error and goes to the bridge as SLVERR, which never sees EXOKAY
+    if (head_q.fabric_resp[1]) begin
       head_resp = head_q.fabric_resp;
-    end else if ((head_q.kind == KIND_MIRRORED) && head_q.link_okay && (head_q.fabric_resp == RESP_OKAY)) begin
+    end else if ((head_q.fabric_resp == RESP_OKAY)
+                 && ((head_q.kind == KIND_PLAIN) || ((head_q.kind == KIND_MIRRORED) && head_q.link_okay))) begin
       head_resp = RESP_OKAY;
     end else begin
       head_resp = RESP_SLVERR;
