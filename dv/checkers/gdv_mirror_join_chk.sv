@@ -38,16 +38,16 @@ module gdv_mirror_join_chk
     input mirror_event_t                         join_regs_event,
 
     // inside the join
-    input mirror_state_e                                state_q,
-    input logic                                         break_now,
-    input logic                                         link_valid_q,
-    input logic          [      ID_W-1:0]               link_id_q,
-    input logic          [       IDS-1:0]               ring_expire,
-    input logic          [       IDS-1:0]               head_done,
-    input logic          [       IDS-1:0][ID_COUNT_W-1:0] owed,
-    input logic          [       IDS-1:0][ID_COUNT_W-1:0] outstanding,
-    input logic          [    TIME_W-1:0]               now_q,
-    input logic          [    TIME_W-1:0]               due_q
+    input mirror_state_e                              state_q,
+    input logic                                       break_now,
+    input logic                                       link_valid_q,
+    input logic          [  ID_W-1:0]                 link_id_q,
+    input logic          [   IDS-1:0]                 ring_expire,
+    input logic          [   IDS-1:0]                 head_done,
+    input logic          [   IDS-1:0][ID_COUNT_W-1:0] owed,
+    input logic          [   IDS-1:0][ID_COUNT_W-1:0] outstanding,
+    input logic          [TIME_W-1:0]                 now_q,
+    input logic          [TIME_W-1:0]                 due_q
 );
 
   // A ring can be full with one more write of its id in the output register, so the followed state is deeper.
@@ -86,54 +86,54 @@ module gdv_mirror_join_chk
     first_edge_done <= 1'b1;
   end
 
-  logic                                      reset;
-  logic [SEQ_W-1:0]                          cycle_q;
-  logic                                      link_up_q;
-  mirror_state_e                             state_expected_q;
+  logic                                       reset;
+  logic          [     SEQ_W-1:0]             cycle_q;
+  logic                                       link_up_q;
+  mirror_state_e                              state_expected_q;
 
   // writes in issue order, and link bursts in link order, per id
-  write_t [  IDS-1:0][ SLOTS-1:0]            write_q;
-  logic   [  IDS-1:0][SLOT_W-1:0]            write_wr_q;
-  logic   [  IDS-1:0][SLOT_W-1:0]            write_rd_q;
-  logic   [  IDS-1:0][SLOT_W-1:0]            write_fabric_q;
-  logic   [  IDS-1:0][SEQ_W-1:0]             write_count_q;
-  logic   [  IDS-1:0][SEQ_W-1:0]             fabric_open_q;
-  burst_t [  IDS-1:0][ SLOTS-1:0]            burst_q;
-  logic   [  IDS-1:0][SEQ_W-1:0]             burst_issued_q;
-  logic   [  IDS-1:0][SEQ_W-1:0]             burst_accepted_q;
-  logic   [  IDS-1:0][SEQ_W-1:0]             burst_matched_q;
+  write_t        [       IDS-1:0][ SLOTS-1:0] write_q;
+  logic          [       IDS-1:0][SLOT_W-1:0] write_wr_q;
+  logic          [       IDS-1:0][SLOT_W-1:0] write_rd_q;
+  logic          [       IDS-1:0][SLOT_W-1:0] write_fabric_q;
+  logic          [       IDS-1:0][ SEQ_W-1:0] write_count_q;
+  logic          [       IDS-1:0][ SEQ_W-1:0] fabric_open_q;
+  burst_t        [       IDS-1:0][ SLOTS-1:0] burst_q;
+  logic          [       IDS-1:0][ SEQ_W-1:0] burst_issued_q;
+  logic          [       IDS-1:0][ SEQ_W-1:0] burst_accepted_q;
+  logic          [       IDS-1:0][ SEQ_W-1:0] burst_matched_q;
 
   // fabric and link b as taken at the ports
-  logic                                      fabric_q;
-  logic   [ ID_W-1:0]                        fabric_id_q;
-  logic   [AXI_RESP_W-1:0]                   fabric_resp_q;
-  logic                                      link_q;
-  logic   [ ID_W-1:0]                        link_port_id_q;
-  logic   [AXI_RESP_W-1:0]                   link_resp_q;
+  logic                                       fabric_q;
+  logic          [      ID_W-1:0]             fabric_id_q;
+  logic          [AXI_RESP_W-1:0]             fabric_resp_q;
+  logic                                       link_q;
+  logic          [      ID_W-1:0]             link_port_id_q;
+  logic          [AXI_RESP_W-1:0]             link_resp_q;
 
   // this cycle, from the followed state
-  logic   [ ID_W-1:0]                        issue_id;
-  logic   [ ID_W-1:0]                        fabric_id;
-  logic   [ ID_W-1:0]                        link_id;
-  logic   [ ID_W-1:0]                        b_id;
-  logic                                      b_take;
-  logic   [  IDS-1:0]                        match;
-  logic   [  IDS-1:0]                        dropped;
-  logic   [  IDS-1:0]                        oldest_waiting;
-  logic   [  IDS-1:0]                        expire_expected;
-  logic   [  IDS-1:0]                        overdue;
-  logic   [  IDS-1:0][SEQ_W-1:0]             failed_in_flight;
-  logic   [  IDS-1:0]                        fail;
-  logic   [  IDS-1:0]                        ring_room;
-  logic   [  IDS-1:0]                        same_write_fill;
-  logic                                      link_error;
-  mirror_cause_t                             cause_expected;
-  logic                                      break_expected;
-  write_t                                    b_write;
-  logic   [AXI_RESP_W-1:0]                   b_resp_expected;
-  logic                                      b_missed_expected;
-  logic   [COUNT_W-1:0]                      outstanding_total;
-  logic   [COUNT_W-1:0]                      owed_total;
+  logic          [      ID_W-1:0]             issue_id;
+  logic          [      ID_W-1:0]             fabric_id;
+  logic          [      ID_W-1:0]             link_id;
+  logic          [      ID_W-1:0]             b_id;
+  logic                                       b_take;
+  logic          [       IDS-1:0]             match;
+  logic          [       IDS-1:0]             dropped;
+  logic          [       IDS-1:0]             oldest_waiting;
+  logic          [       IDS-1:0]             expire_expected;
+  logic          [       IDS-1:0]             overdue;
+  logic          [       IDS-1:0][ SEQ_W-1:0] failed_in_flight;
+  logic          [       IDS-1:0]             fail;
+  logic          [       IDS-1:0]             ring_room;
+  logic          [       IDS-1:0]             same_write_fill;
+  logic                                       link_error;
+  mirror_cause_t                              cause_expected;
+  logic                                       break_expected;
+  write_t                                     b_write;
+  logic          [AXI_RESP_W-1:0]             b_resp_expected;
+  logic                                       b_missed_expected;
+  logic          [   COUNT_W-1:0]             outstanding_total;
+  logic          [   COUNT_W-1:0]             owed_total;
 
   assign reset = !rst_n || !first_edge_done;
   assign issue_id = haz_issue.aw.id[ID_W-1:0];
@@ -152,14 +152,14 @@ module gdv_mirror_join_chk
     link_error = 1'b0;
     for (int unsigned k = 0; k < IDS; k++) begin
       burst_t oldest;
-      oldest                = burst_q[k][place(burst_matched_q[k])];
-      match[k]              = link_q && (link_port_id_q == ID_W'(k));
-      dropped[k]            = match[k] && oldest.failed;
-      oldest_waiting[k]     = (burst_matched_q[k] != burst_issued_q[k]) && !oldest.failed;
-      expire_expected[k]    = oldest_waiting[k] && (oldest.issued + SEQ_W'(regs_join_timeout) + 1 == cycle_q);
-      overdue[k]            = oldest_waiting[k] && (oldest.issued + SEQ_W'(regs_join_timeout) + 1 < cycle_q);
-      link_error            = link_error || (match[k] && !dropped[k] && (link_resp_q != RESP_OKAY));
-      failed_in_flight[k]   = '0;
+      oldest              = burst_q[k][place(burst_matched_q[k])];
+      match[k]            = link_q && (link_port_id_q == ID_W'(k));
+      dropped[k]          = match[k] && oldest.failed;
+      oldest_waiting[k]   = (burst_matched_q[k] != burst_issued_q[k]) && !oldest.failed;
+      expire_expected[k]  = oldest_waiting[k] && (oldest.issued + SEQ_W'(regs_join_timeout) + 1 == cycle_q);
+      overdue[k]          = oldest_waiting[k] && (oldest.issued + SEQ_W'(regs_join_timeout) + 1 < cycle_q);
+      link_error          = link_error || (match[k] && !dropped[k] && (link_resp_q != RESP_OKAY));
+      failed_in_flight[k] = '0;
       for (int unsigned n = 0; n < SLOTS; n++) begin
         logic [SEQ_W-1:0] seq;
         seq = burst_matched_q[k] + SEQ_W'(n);
@@ -245,8 +245,8 @@ module gdv_mirror_join_chk
       end
 
       for (int unsigned k = 0; k < IDS; k++) begin
-        logic [SEQ_W-1:0] matched;
-        burst_t           oldest;
+        logic   [SEQ_W-1:0] matched;
+        burst_t             oldest;
         oldest  = burst_q[k][place(burst_matched_q[k])];
         matched = burst_matched_q[k] + SEQ_W'(match[k]);
 
@@ -260,8 +260,8 @@ module gdv_mirror_join_chk
         // a break or an expiry fails every burst still waiting after the match
         if (fail[k]) begin
           for (int unsigned n = 0; n < SLOTS; n++) begin
-            logic [SEQ_W-1:0] seq;
-            burst_t           burst;
+            logic   [SEQ_W-1:0] seq;
+            burst_t             burst;
             seq   = matched + SEQ_W'(n);
             burst = burst_q[k][place(seq)];
             if ((seq < burst_issued_q[k]) && !burst.failed) begin
@@ -292,12 +292,10 @@ module gdv_mirror_join_chk
           };
           write_wr_q[k] <= write_wr_q[k] + 1'b1;
           if (haz_issue.kind == KIND_MIRRORED) begin
-            burst_q[k][place(burst_issued_q[k])] <= '{
-                live: 1'b1,
-                failed: 1'b0,
-                index: write_wr_q[k],
-                issued: cycle_q
-            };
+            burst_q[k][place(
+                burst_issued_q[k]
+            )] <=
+            '{live: 1'b1, failed: 1'b0, index: write_wr_q[k], issued: cycle_q};
             burst_issued_q[k] <= burst_issued_q[k] + 1'b1;
           end
         end
@@ -360,8 +358,7 @@ module gdv_mirror_join_chk
   assert property (@(posedge clk) disable iff (reset) join_regs_event.cause == cause_expected);
   assert property (@(posedge clk) disable iff (reset)
       join_regs_event.stale_timeout == ((state_q != MIRROR_SYNC) && (expire_expected != '0)));
-  assert property (@(posedge clk) disable iff (reset)
-      join_haz_sync == ((state_q == MIRROR_SYNC) && !break_expected));
+  assert property (@(posedge clk) disable iff (reset) join_haz_sync == ((state_q == MIRROR_SYNC) && !break_expected));
   assert property (@(posedge clk) disable iff (reset)
       join_haz_broken == ((state_q == MIRROR_BROKEN) || break_expected));
 
