@@ -71,32 +71,32 @@ module tb_gdv_mirror_join;
   } knobs_t;
 
   // dut ports
-  logic                                 clk = 1'b0;
-  logic                                 rst_n = 1'b0;
-  logic                                 haz_issue_valid = 1'b0;
-  mirror_issue_t                        haz_issue = '0;
-  logic                                 join_haz_sync;
-  logic                                 join_haz_broken;
-  logic           [       IDS-1:0]      join_haz_ring_ready;
-  logic                                 join_haz_free_valid;
-  logic           [MIRROR_ENTRY_W-1:0]  join_haz_free_entry;
-  logic                                 mem_bvalid = 1'b0;
-  logic                                 mem_bready;
-  logic           [      MEM_ID_W-1:0]  mem_bid = '0;
-  logic           [    AXI_RESP_W-1:0]  mem_bresp = '0;
-  logic                                 link_bvalid = 1'b0;
-  logic                                 link_bready;
-  logic           [     LINK_ID_W-1:0]  link_bid = '0;
-  logic           [    AXI_RESP_W-1:0]  link_bresp = '0;
-  logic                                 bmem_bvalid;
-  logic                                 bmem_bready = 1'b0;
-  logic           [      MEM_ID_W-1:0]  bmem_bid;
-  logic           [    AXI_RESP_W-1:0]  bmem_bresp;
-  logic                                 mirror_link_up = 1'b0;
-  mirror_cmd_t                          regs_join_cmd = '0;
+  logic                                  clk = 1'b0;
+  logic                                  rst_n = 1'b0;
+  logic                                  haz_issue_valid = 1'b0;
+  mirror_issue_t                         haz_issue = '0;
+  logic                                  join_haz_sync;
+  logic                                  join_haz_broken;
+  logic           [             IDS-1:0] join_haz_ring_ready;
+  logic                                  join_haz_free_valid;
+  logic           [  MIRROR_ENTRY_W-1:0] join_haz_free_entry;
+  logic                                  mem_bvalid = 1'b0;
+  logic                                  mem_bready;
+  logic           [        MEM_ID_W-1:0] mem_bid = '0;
+  logic           [      AXI_RESP_W-1:0] mem_bresp = '0;
+  logic                                  link_bvalid = 1'b0;
+  logic                                  link_bready;
+  logic           [       LINK_ID_W-1:0] link_bid = '0;
+  logic           [      AXI_RESP_W-1:0] link_bresp = '0;
+  logic                                  bmem_bvalid;
+  logic                                  bmem_bready = 1'b0;
+  logic           [        MEM_ID_W-1:0] bmem_bid;
+  logic           [      AXI_RESP_W-1:0] bmem_bresp;
+  logic                                  mirror_link_up = 1'b0;
+  mirror_cmd_t                           regs_join_cmd = '0;
   logic           [MIRROR_TIMEOUT_W-1:0] regs_join_timeout = MIRROR_TIMEOUT_RESET;
-  mirror_status_t                       join_regs_status;
-  mirror_event_t                        join_regs_event;
+  mirror_status_t                        join_regs_status;
+  mirror_event_t                         join_regs_event;
 
   always #5 clk = !clk;
 
@@ -130,82 +130,84 @@ module tb_gdv_mirror_join;
   );
 
   // testbench state
-  knobs_t                  knobs;
-  int unsigned             errors = 0;
-  int unsigned             cycle = 0;
-  int unsigned             reset_left = 0;
-  bit                      in_reset = 1'b1;
+  knobs_t                          knobs;
+  int unsigned                     errors = 0;
+  int unsigned                     cycle = 0;
+  int unsigned                     reset_left = 0;
+  bit                              in_reset = 1'b1;
 
   // reference
-  state_e                  state = STATE_OFF;
-  bit                      link_up_reg = 1'b0;
-  write_t                  book                      [int unsigned];
-  int unsigned             serial = 0;
-  int unsigned             order                     [       IDS] [$];
-  int unsigned             waiting                   [       IDS] [$];
-  int unsigned             owed                      [       IDS];
-  int unsigned             outstanding               [       IDS];
-  bit                      fabric_pending = 1'b0;
-  int unsigned             fabric_pending_id;
-  logic [AXI_RESP_W-1:0]   fabric_pending_resp;
-  bit                      link_pending = 1'b0;
-  int unsigned             link_pending_id;
-  logic [AXI_RESP_W-1:0]   link_pending_resp;
-  bit                      out_valid = 1'b0;
-  int unsigned             out_serial;
-  int unsigned             last_load                 [       IDS];
-  int unsigned             passed                    [       IDS];
-  bit                      must_load = 1'b0;
-  bit                      loadable_before           [       IDS];
-  mirror_status_t          status_expected;
+  state_e                          state = STATE_OFF;
+  bit                              link_up_reg = 1'b0;
+  write_t                          book                         [int unsigned];
+  int unsigned                     serial = 0;
+  int unsigned                     order                        [IDS]          [$];
+  int unsigned                     waiting                      [IDS]          [$];
+  int unsigned                     owed                         [IDS];
+  int unsigned                     outstanding                  [IDS];
+  bit                              fabric_pending = 1'b0;
+  int unsigned                     fabric_pending_id;
+  logic           [AXI_RESP_W-1:0] fabric_pending_resp;
+  bit                              link_pending = 1'b0;
+  int unsigned                     link_pending_id;
+  logic           [AXI_RESP_W-1:0] link_pending_resp;
+  bit                              out_valid = 1'b0;
+  int unsigned                     out_serial;
+  int unsigned                     last_load                    [IDS];
+  int unsigned                     passed                       [IDS];
+  bit                              must_load = 1'b0;
+  bit                              loadable_before              [IDS];
+  mirror_status_t                  status_expected;
 
   // environment: fabric, link controller, table entries and firmware
-  reply_t                  fabric_replies            [       IDS] [$];
-  reply_t                  link_replies              [       IDS] [$];
-  int unsigned             entry_pool                [          $];
-  bit                      fabric_taken = 1'b0;
-  bit                      link_taken = 1'b0;
-  int unsigned             hang_until = 0;
-  bit                      fabric_hold               [       IDS];
-  int unsigned             command_wait = 0;
-  bit                      timeout_write = 1'b0;
-  int unsigned             timeout_value;
-  int                      force_link = -1;
-  logic [AXI_RESP_W-1:0]   force_link_resp = RESP_OKAY;
-  bit                      force_link_resp_valid = 1'b0;
-  int                      force_fabric = -1;
-  bit                      force_down = 1'b0;
-  bit                      force_off = 1'b0;
-  int                      force_issue = -1;
-  bit                      force_persistent = 1'b1;
+  reply_t                          fabric_replies               [IDS]          [$];
+  reply_t                          link_replies                 [IDS]          [$];
+  int unsigned                     entry_pool                   [  $];
+  bit                              fabric_taken = 1'b0;
+  bit                              link_taken = 1'b0;
+  int unsigned                     hang_until = 0;
+  bit                              fabric_hold                  [IDS];
+  int unsigned                     command_wait = 0;
+  bit                              timeout_write = 1'b0;
+  int unsigned                     timeout_value;
+  int                              force_link = -1;
+  logic           [AXI_RESP_W-1:0] force_link_resp = RESP_OKAY;
+  bit                              force_link_resp_valid = 1'b0;
+  int                              force_fabric = -1;
+  bit                              force_down = 1'b0;
+  bit                              force_off = 1'b0;
+  int                              force_issue = -1;
+  bit                              force_persistent = 1'b1;
 
   // cases reached
-  int unsigned             issues = 0;
-  int unsigned             answered = 0;
-  int unsigned             discarded = 0;
-  int unsigned             kind_count                [         3];
-  int unsigned             cause_link_err = 0;
-  int unsigned             cause_timeout = 0;
-  int unsigned             cause_link_down = 0;
-  int unsigned             stale_timeouts = 0;
-  int unsigned             link_in_down_break = 0;
-  int unsigned             link_in_timeout_break = 0;
-  int unsigned             link_in_own_expiry = 0;
-  int unsigned             link_in_own_stale_expiry = 0;
-  int unsigned             off_in_break = 0;
-  int unsigned             issue_in_break = 0;
-  int unsigned             same_write_fill = 0;
-  int unsigned             owed_drops = 0;
-  int unsigned             two_heads = 0;
-  int unsigned             expiry_timeout0 = 0;
-  int unsigned             expiry_timeout1 = 0;
-  int unsigned             ring_full = 0;
-  int unsigned             okay_mirrored = 0;
-  int unsigned             slverr_broken = 0;
-  int unsigned             slverr_failed = 0;
-  int unsigned             slverr_link = 0;
-  int unsigned             fabric_error_mirrored = 0;
-  int unsigned             resets = 0;
+  int unsigned                     issues = 0;
+  int unsigned                     answered = 0;
+  int unsigned                     discarded = 0;
+  int unsigned                     broken_in_sync = 0;
+  int unsigned                     first_cycle_issues = 0;
+  int unsigned                     kind_count                   [  3];
+  int unsigned                     cause_link_err = 0;
+  int unsigned                     cause_timeout = 0;
+  int unsigned                     cause_link_down = 0;
+  int unsigned                     stale_timeouts = 0;
+  int unsigned                     link_in_down_break = 0;
+  int unsigned                     link_in_timeout_break = 0;
+  int unsigned                     link_in_own_expiry = 0;
+  int unsigned                     link_in_own_stale_expiry = 0;
+  int unsigned                     off_in_break = 0;
+  int unsigned                     issue_in_break = 0;
+  int unsigned                     same_write_fill = 0;
+  int unsigned                     owed_drops = 0;
+  int unsigned                     two_heads = 0;
+  int unsigned                     expiry_timeout0 = 0;
+  int unsigned                     expiry_timeout1 = 0;
+  int unsigned                     ring_full = 0;
+  int unsigned                     okay_mirrored = 0;
+  int unsigned                     slverr_broken = 0;
+  int unsigned                     slverr_failed = 0;
+  int unsigned                     slverr_link = 0;
+  int unsigned                     fabric_error_mirrored = 0;
+  int unsigned                     resets = 0;
 
   function automatic bit chance(input int unsigned rate);
     return $urandom_range(PER_MILLE - 1) < rate;
@@ -319,8 +321,7 @@ module tb_gdv_mirror_join;
     // expiry, judged before this cycle's link B is matched
     any_expire = 1'b0;
     for (int unsigned k = 0; k < IDS; k++) begin
-      expire[k] = (waiting[k].size() != 0)
-                  && (book[waiting[k][0]].issued + int'(regs_join_timeout) + 1 == cycle);
+      expire[k]  = (waiting[k].size() != 0) && (book[waiting[k][0]].issued + int'(regs_join_timeout) + 1 == cycle);
       any_expire = any_expire || expire[k];
     end
 
@@ -397,8 +398,8 @@ module tb_gdv_mirror_join;
       kind = KIND_PLAIN;
       if (haz_issue.aw.persistent && sync_now && !break_now) kind = KIND_MIRRORED;
       else if (haz_issue.aw.persistent && ((state == STATE_BROKEN) || break_now)) kind = KIND_BROKEN;
-      if (haz_issue.kind != kind) report_error($sformatf("issue of kind %s, expected %s", haz_issue.kind.name(),
-                                                         kind.name()));
+      if (haz_issue.kind != kind)
+        report_error($sformatf("issue of kind %s, expected %s", haz_issue.kind.name(), kind.name()));
       book[serial] = '{
           id: k,
           kind: haz_issue.kind,
@@ -465,8 +466,18 @@ module tb_gdv_mirror_join;
     if (out_valid) begin
       write_t w = book[out_serial];
       if ((bmem_bid !== MEM_ID_W'(w.id)) || (bmem_bresp !== expected_resp(w))) begin
-        report_error($sformatf("B id %0d resp %0d, expected id %0d resp %0d (kind %s link %s fabric %0d)", bmem_bid,
-                               bmem_bresp, w.id, expected_resp(w), w.kind.name(), w.link.name(), w.fabric_resp));
+        report_error($sformatf(
+                     "B id %0d resp %0d, expected id %0d resp %0d (kind %s link %s fabric %0d)",
+                     bmem_bid,
+                     bmem_bresp,
+                     w.id,
+                     expected_resp(
+                         w
+                     ),
+                     w.kind.name(),
+                     w.link.name(),
+                     w.fabric_resp
+                     ));
       end
     end
 
@@ -480,6 +491,7 @@ module tb_gdv_mirror_join;
       end
       if ((w.kind == KIND_MIRRORED) && (expected_resp(w) == RESP_OKAY)) okay_mirrored++;
       if (w.kind == KIND_BROKEN) slverr_broken++;
+      if ((w.kind == KIND_BROKEN) && (state == STATE_SYNC)) broken_in_sync++;
       if ((w.kind == KIND_MIRRORED) && (w.link == LINK_FAILED)) slverr_failed++;
       if ((w.kind == KIND_MIRRORED) && (w.link == LINK_BAD)) slverr_link++;
       if ((w.kind == KIND_MIRRORED) && (w.link == LINK_OKAY) && (w.fabric_resp != RESP_OKAY)) begin
@@ -566,7 +578,9 @@ module tb_gdv_mirror_join;
 
   function automatic logic [AXI_RESP_W-1:0] random_resp(input int unsigned error_rate);
     if (!chance(error_rate)) return RESP_OKAY;
-    case ($urandom_range(9))
+    case ($urandom_range(
+        9
+    ))
       0: return RESP_EXOKAY;
       1, 2, 3: return RESP_DECERR;
       default: return RESP_SLVERR;
@@ -581,7 +595,9 @@ module tb_gdv_mirror_join;
   endfunction
 
   function automatic int unsigned random_timeout();
-    case ($urandom_range(9))
+    case ($urandom_range(
+        9
+    ))
       0: return 0;
       1: return 1;
       2, 3: return $urandom_range(8, 2);
@@ -598,14 +614,14 @@ module tb_gdv_mirror_join;
 
     @(negedge clk);
     if (reset_left != 0) begin
-      rst_n           = 1'b0;
-      in_reset        = 1'b1;
-      haz_issue_valid = 1'b0;
-      mem_bvalid      = 1'b0;
-      link_bvalid     = 1'b0;
-      regs_join_cmd   = '0;
+      rst_n             = 1'b0;
+      in_reset          = 1'b1;
+      haz_issue_valid   = 1'b0;
+      mem_bvalid        = 1'b0;
+      link_bvalid       = 1'b0;
+      regs_join_cmd     = '0;
       regs_join_timeout = MIRROR_TIMEOUT_RESET;
-      timeout_write   = 1'b0;
+      timeout_write     = 1'b0;
       reset_left--;
       return;
     end
@@ -613,6 +629,8 @@ module tb_gdv_mirror_join;
       rst_n    = 1'b1;
       in_reset = 1'b0;
       resets++;
+      if (join_haz_ring_ready[0]) first_cycle_issues++;
+      force_issue = 0;
     end
 
     // write leaving the check, with the treatment of this cycle
@@ -626,7 +644,7 @@ module tb_gdv_mirror_join;
       k = force_issue;
       force_issue = -1;
     end else if ((force_issue < 0) && (candidates.size() != 0) && chance(knobs.issue_rate)) begin
-      k = chance(knobs.hot_rate) ? 0 : int'(candidates[$urandom_range(candidates.size() - 1)]);
+      k = chance(knobs.hot_rate) ? 0 : int'(candidates[$urandom_range(candidates.size()-1)]);
       if (!join_haz_ring_ready[k]) k = -1;
     end
     if (k >= 0) begin
@@ -650,10 +668,10 @@ module tb_gdv_mirror_join;
           entry: persistent ? MIRROR_ENTRY_W'(entry_pool.pop_front()) : MIRROR_ENTRY_W'($urandom)
       };
       fabric_replies[k].push_back('{due: due_after(fabric_replies[k], knobs.fabric_min, knobs.fabric_max),
-                                    resp: random_resp(knobs.fabric_error_rate)});
+                                  resp: random_resp(knobs.fabric_error_rate)});
       if (kind == KIND_MIRRORED) begin
         link_replies[k].push_back('{due: due_after(link_replies[k], knobs.link_min, knobs.link_max),
-                                    resp: mirror_link_up ? random_resp(knobs.link_error_rate) : RESP_SLVERR});
+                                  resp: mirror_link_up ? random_resp(knobs.link_error_rate) : RESP_SLVERR});
       end
     end
 
@@ -673,7 +691,7 @@ module tb_gdv_mirror_join;
         force_fabric = -1;
       end
       if (candidates.size() != 0) begin
-        k          = candidates[$urandom_range(candidates.size() - 1)];
+        k          = candidates[$urandom_range(candidates.size()-1)];
         mem_bvalid = 1'b1;
         mem_bid    = MEM_ID_W'(k);
         mem_bresp  = fabric_replies[k][0].resp;
@@ -698,7 +716,7 @@ module tb_gdv_mirror_join;
         force_link_resp_valid = 1'b0;
       end
       if (candidates.size() != 0) begin
-        k           = candidates[$urandom_range(candidates.size() - 1)];
+        k           = candidates[$urandom_range(candidates.size()-1)];
         link_bvalid = 1'b1;
         link_bid    = LINK_ID_W'(k);
         link_bresp  = link_replies[k][0].resp;
@@ -728,16 +746,17 @@ module tb_gdv_mirror_join;
     end else if (force_off || chance(knobs.off_rate)) begin
       regs_join_cmd.enter_off = 1'b1;
       command_wait = COMMAND_GAP;
-    end else if ((join_regs_status.state != MIRROR_SYNC) && join_regs_status.link_up && join_regs_status.idle
-                 && chance(knobs.sync_rate)) begin
+    end else if ((join_regs_status.state != MIRROR_SYNC) && join_regs_status.link_up && join_regs_status.idle && chance(
+            knobs.sync_rate
+        )) begin
       regs_join_cmd.enter_sync = 1'b1;
       command_wait = COMMAND_GAP;
     end else if ((join_regs_status.state == MIRROR_OFF) && join_regs_status.idle && chance(knobs.timeout_rate)) begin
       timeout_write = 1'b1;
       timeout_value = random_timeout();
-      command_wait = COMMAND_GAP;
+      command_wait  = COMMAND_GAP;
     end
-    force_off = 1'b0;
+    force_off   = 1'b0;
 
     bmem_bready = chance(knobs.bready_rate);
 
@@ -749,7 +768,8 @@ module tb_gdv_mirror_join;
   endtask
 
   function automatic knobs_t quiet_knobs();
-    return '{
+    return
+    '{
         issue_rate: 0,
         persistent_rate: 0,
         hot_rate: 0,
@@ -768,7 +788,8 @@ module tb_gdv_mirror_join;
         sync_rate: 0,
         timeout_rate: 0,
         reset_rate: 0
-    };
+    }
+    ;
   endfunction
 
   function automatic knobs_t phase_knobs(input int unsigned profile);
@@ -959,7 +980,7 @@ module tb_gdv_mirror_join;
     force_link_resp = RESP_SLVERR;
     force_link_resp_valid = 1'b1;
     drive_cycle();
-    force_off = 1'b1;
+    force_off   = 1'b1;
     force_issue = 1;
     drive_cycle();
     hang_until = 0;
@@ -1006,6 +1027,25 @@ module tb_gdv_mirror_join;
     drive_cycle();
     drain();
 
+    // a write left broken, with its fabric B held past the RESUME, is still answered SLVERR
+    start_sync(LONG_TIMEOUT);
+    issue_held(0, 1);
+    force_down = 1'b1;
+    run_cycles(2);
+    fabric_hold[1] = 1'b1;
+    force_issue = 1;
+    run_cycles(2);
+    hang_until = 0;
+    for (int unsigned n = 0; (n < DRAIN_LIMIT) && !(join_regs_status.idle && join_regs_status.link_up); n++) begin
+      drive_cycle();
+    end
+    knobs.sync_rate = PER_MILLE;
+    run_cycles(COMMAND_GAP + 2);
+    knobs.sync_rate = 0;
+    if (state != STATE_SYNC) report_error("RESUME refused with the link up and nothing outstanding");
+    fabric_hold[1] = 1'b0;
+    drain();
+
     // an owed B is dropped, then RESUME and mirrored traffic complete OKAY
     start_sync(LONG_TIMEOUT);
     issue_held(0, 4);
@@ -1036,7 +1076,7 @@ module tb_gdv_mirror_join;
     run_cycles(4);
     if (join_haz_ring_ready[0]) report_error("ring ready with every slot taken");
     force_persistent = 1'b1;
-    fabric_hold[0] = 1'b0;
+    fabric_hold[0]   = 1'b0;
     drain();
   endtask
 
@@ -1075,8 +1115,8 @@ module tb_gdv_mirror_join;
 
     $display("%0d issued (%0d plain, %0d mirrored, %0d broken), %0d answered, %0d resets", issues, kind_count[0],
              kind_count[1], kind_count[2], answered, resets);
-    $display("breaks: %0d link error, %0d timeout, %0d link down; %0d stale timeouts", cause_link_err,
-             cause_timeout, cause_link_down, stale_timeouts);
+    $display("breaks: %0d link error, %0d timeout, %0d link down; %0d stale timeouts", cause_link_err, cause_timeout,
+             cause_link_down, stale_timeouts);
     $display("link B matched in a link-down break %0d, in a timeout break %0d, in its own expiry %0d (stale %0d)",
              link_in_down_break, link_in_timeout_break, link_in_own_expiry, link_in_own_stale_expiry);
     $display("EN 0 in a break %0d, issue in a break %0d, fabric and link B of one write %0d, owed drops %0d",
@@ -1085,13 +1125,16 @@ module tb_gdv_mirror_join;
              expiry_timeout1, ring_full);
     $display("okay mirrored %0d, slverr broken %0d, failed %0d, link error %0d, fabric error mirrored %0d",
              okay_mirrored, slverr_broken, slverr_failed, slverr_link, fabric_error_mirrored);
+    $display("broken writes answered in SYNC %0d, writes issued in the first cycle after reset %0d", broken_in_sync,
+             first_cycle_issues);
     if ((errors == 0) && (answered + discarded == issues) && (kind_count[0] != 0) && (kind_count[1] != 0) && (kind_count[2] != 0)
         && (cause_link_err != 0) && (cause_timeout != 0) && (cause_link_down != 0) && (stale_timeouts != 0)
         && (link_in_down_break != 0) && (link_in_timeout_break != 0) && (link_in_own_expiry != 0)
         && (link_in_own_stale_expiry != 0) && (off_in_break != 0) && (issue_in_break != 0) && (same_write_fill != 0)
         && (owed_drops != 0) && (two_heads != 0) && (expiry_timeout0 != 0) && (expiry_timeout1 != 0)
         && (ring_full != 0) && (okay_mirrored != 0) && (slverr_broken != 0) && (slverr_failed != 0)
-        && (slverr_link != 0) && (fabric_error_mirrored != 0) && (resets >= 2)) begin
+        && (slverr_link != 0) && (fabric_error_mirrored != 0) && (broken_in_sync != 0) && (first_cycle_issues >= 2)
+        && (resets >= 2)) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors", errors);
