@@ -300,13 +300,11 @@ module gdv_mirror_join
   // the issue is late, so both outcomes of the outstanding count are formed first
   logic [COUNT_W-1:0] outstanding_idle;
   logic [COUNT_W-1:0] outstanding_issue;
-  logic               idle_idle;
-  logic               idle_issue;
+  logic               idle_no_issue;
 
   assign outstanding_idle  = link_accept ? outstanding_q - 1'b1 : outstanding_q;
   assign outstanding_issue = link_accept ? outstanding_q : outstanding_q + 1'b1;
-  assign idle_idle         = link_accept ? (outstanding_q == COUNT_W'(1)) : (outstanding_q == '0);
-  assign idle_issue        = 1'b0;
+  assign idle_no_issue     = link_accept ? (outstanding_q == COUNT_W'(1)) : (outstanding_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -316,7 +314,7 @@ module gdv_mirror_join
     end else begin
       outstanding_q <= issue_mirrored ? outstanding_issue : outstanding_idle;
       owed_q        <= owed_sum;
-      idle_q        <= issue_mirrored ? idle_issue : idle_idle;
+      idle_q        <= !issue_mirrored && idle_no_issue;
     end
   end
 
@@ -330,7 +328,7 @@ module gdv_mirror_join
 
   assign join_regs_event = '{cause: cause, stale_timeout: stale_timeout, missed: out_take && out_q.missed};
 
-  // only bits of the id below the ring count select a ring; the bridge's awid is its host number
+  // the low id bits pick the ring, as the bridge's awid is its host number
   logic unused_ids;
   assign unused_ids = ^{mem_bid, link_bid};
 
