@@ -149,7 +149,7 @@ the bridge's B channel is free.
      - SLVERR
 
 An error on a persistent write sets its group's GRP_ERR in the bridge, so no host is told that a write is durable in
-both appliances when it is not. EXOKAY from either side counts as not OKAY.
+both appliances when it is not. EXOKAY from either side counts as not OKAY, and a fabric EXOKAY is answered SLVERR.
 
 MIRROR_MISSED counts, when its B goes to the bridge, every write whose two copies may differ: a broken write, and a
 mirrored write whose link copy failed or was not OKAY or whose fabric B was an error with an OKAY link copy. It
@@ -205,8 +205,9 @@ A link B matched in the break cycle completes its slot first. Then every mirrore
 for its link B is failed, including the write that leaves the check in cycle c, which is broken and not mirrored.
 Each failed write completes with SLVERR once its fabric B is in. The link B that each failed write still owes is
 counted in its ID's owed count. When a link B of an ID arrives while that ID owes one, it is dropped and the owed
-count falls by one. Because the link keeps the order of each ID, the dropped Bs are exactly the owed ones. An ID's
-owed count never exceeds its outstanding link bursts.
+count falls by one. Because the link keeps the order of each ID, the dropped Bs are exactly the owed ones. A link B leaves
+the outstanding count in the cycle of its handshake and the owed count in its match cycle, so an ID's owed count never
+exceeds its outstanding link bursts plus the link B handshaken in the cycle before.
 
 Timeout
 ~~~~~~~
