@@ -13,11 +13,11 @@ SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 JOBS ?= $(shell nproc)
 
-UNIT_TESTS := wr_tracker flush mem_sched ram_map mirror_hazard mirror_join
+UNIT_TESTS := wr_tracker flush mem_sched ram_map mirror_hazard mirror_join mirror_regs
 UNIT_SEEDS := 1 2 3
 
 # units whose mutant rows run in make mutants
-MUTANT_UNITS ?= ingress tracker flush sched route regs outbound drain
+MUTANT_UNITS ?= ingress tracker flush sched route regs outbound drain mirror
 
 # the sequencer and the mirroring engine, each alone, leave most parameters of the bridge package unused
 DRAIN_LINT_WAIVERS := -Wno-UNUSEDPARAM

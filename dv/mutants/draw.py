@@ -8,7 +8,7 @@ from collections import Counter
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.rst")
 HEADER = ["Id", "Unit", "File", "Line", "Kind", "Operator", "Old", "New", "Test", "Seed", "Result"]
-UNITS = ["ingress", "tracker", "flush", "sched", "route", "regs", "outbound", "drain"]
+UNITS = ["ingress", "tracker", "flush", "sched", "route", "regs", "outbound", "drain", "mirror"]
 
 # in the order that breaks ties
 OPERATORS = [
@@ -26,7 +26,14 @@ BINARY = {"bitand_to_bitor", "bitor_to_bitand", "plus_to_minus", "minus_to_plus"
 
 # catching tests
 UNIT_TESTS = {"tracker": "unit_wr_tracker", "flush": "unit_flush", "sched": "unit_mem_sched"}
+UNIT_FILE_TESTS = [
+    (r"gdv_mirror_hazard\.sv", "unit_mirror_hazard"),
+    (r"gdv_mirror_(ring|join)\.sv", "unit_mirror_join"),
+    (r"gdv_mirror_regs\.sv", "unit_mirror_regs"),
+]
 TOP_TESTS = [
+    (r"gdv_mirror_fork\.sv", None, "mirror_smoke"),
+    (r"gdv_mirror\.sv", None, "random_mixed"),
     (r"gdv_drain_regs\.sv", None, "drain_registers"),
     (r"gdv_drain_trigger\.sv|gdv_sync\.sv", None, "drain_glitch"),
     (r"gdv_drain_log\.sv", r"limit|expire|owed|_b_|bvalid", "drain_log_timeout"),
@@ -353,6 +360,9 @@ def write_table(rows, text, path=TABLE):
 def catching_test(unit, path, text, seeds):
     if unit in UNIT_TESTS:
         return UNIT_TESTS[unit], 1
+    for file_rule, test in UNIT_FILE_TESTS:
+        if re.search(file_rule, path):
+            return test, 1
     for file_rule, text_rule, test in TOP_TESTS:
         if re.search(file_rule or "", path) and re.search(text_rule or "", code_part(text), re.I):
             return test, seeds.get(test, 1)
