@@ -64,10 +64,11 @@ mutant-unit-build:
 	  -j $(JOBS) -Mdir $(BUILD)/unit/$(MUTANT_TB) -o tb
 
 # survivors proved equivalent, each by its own eqy file over the files that it names
-MUTANT_EQUIV_IDS := 02 30 45
+MUTANT_EQUIV_IDS := 02 30 45 51
 MUTANT_EQUIV_FILES_02 := rtl/gdv_pkg.sv rtl/gdv_ingress_pkg.sv rtl/gdv_ingress_lookup.sv
 MUTANT_EQUIV_FILES_30 := rtl/gdv_pkg.sv rtl/gdv_fifo.sv rtl/gdv_outbound_pkg.sv rtl/gdv_outbound_port.sv
 MUTANT_EQUIV_FILES_45 := rtl/gdv_pkg.sv rtl/gdv_reset_sync.sv rtl/gdv_apb_access.sv $(addprefix rtl/,$(filter %.sv,$(shell cat rtl/drain.f)))
+MUTANT_EQUIV_FILES_51 := rtl/gdv_pkg.sv rtl/gdv_rr_arb.sv $(addprefix rtl/,gdv_mirror_pkg.sv gdv_mirror_ring.sv gdv_mirror_join.sv)
 MUTANT_EQUIV_DIR := $(BUILD)/mutants/equiv
 
 .PHONY: mutant-equiv
