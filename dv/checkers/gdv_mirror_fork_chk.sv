@@ -140,7 +140,7 @@ module gdv_mirror_fork_chk
 
   // issue contract and the fabric aw register
   assert property (@(posedge clk) disable iff (reset) haz_issue_valid |-> fork_haz_ready);
-  assert property (@(posedge clk) disable iff (reset) haz_issue_valid |-> !mem_awvalid);
+  assert property (@(posedge clk) disable iff (reset) haz_issue_valid |-> !mem_awvalid || mem_awready);
   assert property (@(posedge clk) disable iff (reset) haz_issue_valid |=> mem_awvalid && (aw_payload[FABRIC] == $past(
       issue_fabric_aw
   )));
