@@ -2,7 +2,8 @@
 EQUIV_DEFAULT_GOAL := $(.DEFAULT_GOAL)
 
 EQUIV_TOOL ?= eqcheck
-EQUIV_UNITS ?= gdv_host_ingress gdv_wr_tracker gdv_flush gdv_mem_sched gdv_resp_route gdv_outbound gdv_regs gdv_drain
+EQUIV_UNITS ?= gdv_host_ingress gdv_wr_tracker gdv_flush gdv_mem_sched gdv_resp_route gdv_outbound gdv_regs gdv_drain \
+  gdv_mirror_hazard gdv_mirror_join gdv_mirror_fork gdv_mirror_regs
 EQUIV_OUT ?= $(BUILD)/equiv
 EQUIV_THREADS ?= 4
 # units proved at once

@@ -5,8 +5,9 @@ PNR_TOOL ?= /usr/local/bin/laypnr
 PNR_CONFIG := syn/config.mk
 PNR_OUT ?= build/pnr
 # unit by unit, because the whole block is too slow for the hour each run is given, longest first, then the drain
-# sequencer whole. A release can name just the units whose rtl changed.
-PNR_UNITS ?= gdv_resp_route gdv_regs gdv_wr_tracker gdv_outbound gdv_mem_sched gdv_host_ingress gdv_flush gdv_drain
+# sequencer whole and the mirroring engine unit by unit. A release can name just the units whose rtl changed.
+PNR_UNITS ?= gdv_resp_route gdv_regs gdv_wr_tracker gdv_outbound gdv_mem_sched gdv_host_ingress gdv_flush gdv_drain \
+  gdv_mirror_join gdv_mirror_hazard gdv_mirror_fork gdv_mirror_regs
 PNR_CORES ?= 3
 PNR_JOBS ?= 3
 PNR_LIMIT ?= 3600

@@ -3,7 +3,7 @@ SYNTH_DEFAULT_GOAL := $(.DEFAULT_GOAL)
 
 SYNTH_TOOL ?= gatesyn
 # make synth takes every top below, each into its own folder of SYNTH_DIR; synth-top takes SYNTH_TOP alone
-SYNTH_TOPS ?= gdv_top gdv_drain
+SYNTH_TOPS ?= gdv_top gdv_drain gdv_mirror
 SYNTH_DIR ?= build/synth
 SYNTH_TOP := gdv_top
 SYNTH_LIST := syn/asap7.f
@@ -29,8 +29,9 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_STAGES ?=
 SYNTH_SAME_POLARITY ?= 0
 
-# a unit synthesized alone may hold only some of the macros, or none
-SYNTH_CHECK_MACROS ?= $(if $(filter gdv_top,$(SYNTH_TOP)),$(SYNTH_MACRO_LIBS))
+# a unit synthesized alone may hold only some of the macros, or none; the engine's link W buffer takes the 64x64 one
+SYNTH_CHECK_MACROS ?= $(if $(filter gdv_top,$(SYNTH_TOP)),$(SYNTH_MACRO_LIBS), \
+  $(if $(filter gdv_mirror gdv_mirror_fork,$(SYNTH_TOP)),$(SYNTH_LIB_DIR)/fakeregfile_64x64.lib))
 
 SYNTH_REPORTS := slack.rpt paths.rpt endpoints.rpt margin.rpt groups.rpt estimate.rpt area.rpt cells.rpt results.rpt
 
