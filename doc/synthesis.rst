@@ -5,16 +5,16 @@ The full-size block (four hosts, 256 write trackers, 128 read trackers) is synth
 against its one clock, ``clk``, at 1,876 ps (533 MHz). Logic is optimized across unit borders, and the cells are then
 grouped back into the modules of the RTL, so the area of each unit can be read from the netlist. The RAM wrappers are
 replaced by their ASAP7 mappings and every other source comes from the RTL file lists, so a run always takes the RTL as
-it stands. The drain sequencer, ``gdv_drain``, is synthesized as a second top with the same libraries and
-constraints.
+it stands. The drain sequencer, ``gdv_drain``, and the mirroring engine, ``gdv_mirror``, are synthesized as a second
+and a third top with the same libraries and constraints.
 
 Running
 -------
 
-``make synth`` synthesizes ``gdv_top`` and then ``gdv_drain`` (``SYNTH_TOPS``), and writes the netlist, the log and
-the reports below for each top to ``build/synth/<top>/``. The commands and the tool versions are kept in ``tools/``
-(see its README). ``FLOW_HOME`` must name the OpenROAD flow scripts, whose ASAP7 platform supplies the libraries. On
-the RTL of commit d9915e8 a run of both tops took 141 s on two threads.
+``make synth`` synthesizes ``gdv_top``, ``gdv_drain`` and ``gdv_mirror`` in turn (``SYNTH_TOPS``), and writes the
+netlist, the log and the reports below for each top to ``build/synth/<top>/``. The commands and the tool versions are
+kept in ``tools/`` (see its README). ``FLOW_HOME`` must name the OpenROAD flow scripts, whose ASAP7 platform supplies
+the libraries. On the RTL of commit 8407eef a run of the three tops took 157 s on three threads.
 
 .. list-table::
    :header-rows: 1
@@ -44,8 +44,8 @@ the RTL of commit d9915e8 a run of both tops took 141 s on two threads.
 The target fails, rather than passing with a partial result, when ``FLOW_HOME`` is unset or a Liberty file is
 missing, when ``syn/asap7.f`` has fallen behind ``rtl/gdv.f`` or ``rtl/common.f``, when a constraint does not apply or
 leaves a register unclocked, when a report is missing or lacks its section, and when a macro of the RAM mapping is
-absent from the netlist of ``gdv_top``. The target fails if either top fails. A negative slack is reported and does
-not fail the target.
+absent from the netlist of ``gdv_top``, or ``fakeregfile_64x64`` from that of ``gdv_mirror`` or ``gdv_mirror_fork``.
+The target fails if any top fails. A negative slack is reported and does not fail the target.
 
 Libraries and cells
 -------------------
@@ -95,6 +95,10 @@ fewer stays in flops.
      - Single port, 256 x 512
      - 2 ``fakeram7_256x256`` in width
      - Two banks, four macros in all
+   * - Link W buffer of the mirroring engine
+     - 1R1W, 16 x 576
+     - 9 ``fakeregfile_64x64``
+     - Write mask tied high, 16 of the 64 rows used
 
 Every macro returns read data one cycle after the read, as the behavioural wrappers do. Read data is defined only in
 that cycle, so a unit must take it then and never rely on it holding. A read of a 1R1W row in the cycle it is written
@@ -125,42 +129,59 @@ Constraints
 Results
 -------
 
-The figures below are those of one run of ``make synth`` on the RTL of commit d9915e8.
+The figures below are those of one run of ``make synth`` on the RTL of commit 8407eef. The bridge and the sequencer
+have the same RTL there as on commit d9915e8, but for one blank line, and their figures are the same as on that
+commit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 46 18 18 18
 
    * - Result
      - gdv_top
      - gdv_drain
+     - gdv_mirror
    * - Worst setup slack, netlist timed with fan-out wire loads and no buffering
      - -16.7 ps
      - +143.2 ps
+     - +70.5 ps
    * - Endpoints with negative slack, same timing
      - 16
+     - 0
      - 0
    * - Total negative slack, same timing
      - -258 ps
      - 0
+     - 0
    * - Worst setup slack, with layout buffers and clock tree estimated
      - +1 ps
      - +45 ps
+     - +117 ps
    * - Endpoints with a slack under 190 ps
      - 513
      - 2
+     - 4
    * - Cells, of which registers
      - 571,505, 125,628
      - 7,308, 2,210
+     - 166,209, 43,452
    * - Cell area including macros
      - 98,945 um2
      - 1,135 um2
+     - 26,506 um2
 
 ``gdv_top`` does not meet the clock after synthesis on this commit. Its 16 failing endpoints all lie on paths from the
 input ``host_link_up[1]`` to the batch record register of group 3 of host 1 in the flush unit
 (``u_flush/g_host[1].g_group[3].u_batch/record_q``). The worst path starts after the 375 ps input budget and passes 16
 cells, four of which drive 31 to 53 loads each. The full-size block is not laid out. Laid out alone, every unit meets
 timing at both corners (see Layout), gdv_flush on commit 1ccb099 with the same RTL as here.
+
+``gdv_mirror`` meets the clock after synthesis. The overlap table of its overlap check (``u_hazard``) was timed with
+extra path reports in a run of the same script by hand on the same RTL. The stage 1 compare into the stage-2 match
+register (``stage2_match_q``) has +836 ps from the table and +969 ps from the stage-1 AW, and +764 ps through the
+stage's load enable, which starts at a ring count of the completion unit. The stage 2 reduction of the match register
+and the issue decision after it have +246 ps at worst, into the MIRROR_HELD counter. The table therefore keeps its two
+stages. The engine's worst path is described under Timing margin.
 
 The netlist timing leaves nets of high fan-out unbuffered, because the router repairs them, and so it is pessimistic.
 The estimate buffers them and adds a clock tree. In ``gdv_top`` its latest path runs from the host area register of
@@ -238,6 +259,35 @@ revisions of the RTL, also on paths whose RTL has not changed, because synthesis
      - 1,081
      - 57
 
+.. list-table:: Area by unit, gdv_mirror, commit 8407eef
+   :header-rows: 1
+   :widths: 40 15 20 25
+
+   * - Unit
+     - Instances
+     - Cells
+     - Area (um2)
+   * - gdv_mirror_join, with its four rings
+     - 1
+     - 91,544
+     - 13,431
+   * - gdv_mirror_hazard
+     - 1
+     - 60,611
+     - 8,879
+   * - gdv_mirror_fork, with the link W buffer macros
+     - 1
+     - 9,290
+     - 3,656
+   * - gdv_mirror_regs
+     - 1
+     - 546
+     - 96
+   * - top level, AR slice, R slice and reset synchronizer
+     - 1
+     - 4,218
+     - 446
+
 Timing margin
 ~~~~~~~~~~~~~
 
@@ -248,7 +298,7 @@ taking the host W ready from the host's own registers took it to 321 at release 
 register decodes and picks, hold queue heads in registers, keep precomputed sums and payment flags in the deficit
 arbiters, form both steps of a counter ahead of a late select, and let queue storage take push data in every cycle.
 The count was 324 on commit 1ccb099, all in ``gdv_top``. On commit d9915e8 it is 513 in ``gdv_top`` and 2 in the
-sequencer, and none of them has been fixed yet.
+sequencer, and none of them has been fixed yet. On commit 8407eef these are unchanged, and the mirroring engine adds 4.
 
 .. list-table:: Endpoints under 190 ps, commit d9915e8
    :header-rows: 1
@@ -284,10 +334,21 @@ sequencer, and none of them has been fixed yet.
    * - Sequencer state (``u_seq/state_q``) into its next count register, ``gdv_drain``
      - 2
      - +143 ps
+   * - Link queue count of a completion ring (``u_join/g_ring[1].u_ring/queue_count_q``) into the top bits of the
+       MIRROR_HELD counter (``u_regs/held_q``), ``gdv_mirror`` on commit 8407eef
+     - 4
+     - +70 ps
 
 The flush unit and the top level have the same RTL as at commit 1ccb099, where no endpoint from ``host_link_up`` was
 under 190 ps. The window enables into the ingress window busy counts (125 endpoints at +40 ps on commit 1ccb099) and
 the read order pick (15 endpoints at +19 ps) no longer appear.
+
+In the mirroring engine, the ring's link queue count decides whether a link B matches a queued write, and an error B
+that matches breaks the mirror in the same cycle. The break clears the sync flag to the overlap check, which forms the held flag from it and the stage-2 overlap,
+and synthesis feeds the held flag into the carry chain of the 32-bit counter. The worst path passes 30 cells. A trial
+that kept the next count and the full flag of MIRROR_HELD in registers was not kept. Synthesis again merged the late
+flag into the carry of the increment (+124 ps at the top bit of the next count), and endpoints of the completion
+unit's outstanding count and of the MIRROR_MISSED counter moved under 190 ps, 9 endpoints in all.
 
 Equivalence and gate level
 --------------------------
@@ -306,7 +367,10 @@ to one, because synthesis may merge, copy or remove them. An unknown value in th
 it takes. A unit passes only on a proof. A difference, a refused input, or a search still open after an hour
 (``EQUIV_WALL``, in seconds) fails the target.
 
-The units are proved separately, two at a time (``EQUIV_JOBS``), and the list can be changed with ``EQUIV_UNITS``.
+The units are proved separately, two at a time (``EQUIV_JOBS``), and the list can be changed with ``EQUIV_UNITS``. It
+holds the units of the bridge, the sequencer and the four units of the mirroring engine that are laid out. The
+engine's units take their reset from the engine's synchronizer at their ports, so they are proved one way like the
+bridge's units.
 Before release 1.0, a proof of the whole block as one unit (557,038 cells) ended after 34 minutes without an answer,
 because no partner was found for the registers of the reset synchronizer and 4,780 others.
 
@@ -385,8 +449,11 @@ minutes. Each of the seven units (gdv_host_ingress, gdv_wr_tracker, gdv_flush, g
 gdv_outbound and gdv_regs) is synthesized at full size as its own top and laid out from the same settings and
 constraints, so its ports take the budgets of the block's ports. The four host ingress instances are the same module,
 and one is laid out. The top-level glue and the bridge's reset synchronizer are not laid out alone. The drain
-sequencer is small and is laid out whole, with its own reset synchronizer, as an eighth unit. Three units are laid out
-at a time (``PNR_JOBS``) on three cores each (``PNR_CORES``). ``PNR_UNITS`` names the units to lay out, so that a
+sequencer is small and is laid out whole, with its own reset synchronizer, as an eighth unit. The mirroring engine
+holds 166,209 cells and is laid out unit by unit in the same way, each unit at full size: gdv_mirror_hazard,
+gdv_mirror_join (with its four completion rings), gdv_mirror_fork (with the nine macros of the link W buffer) and
+gdv_mirror_regs. None of them needed a reduced size. The engine's top level, with its AR and R slices, and its reset
+synchronizer are not laid out alone. Three units are laid out at a time (``PNR_JOBS``) on three cores each (``PNR_CORES``). ``PNR_UNITS`` names the units to lay out, so that a
 release can lay out again only the units whose RTL changed, and the equivalence check then takes the same units.
 
 Every file of a run is kept under ``build/pnr/<unit>/``.
@@ -475,6 +542,11 @@ as on commit 1ccb099. Their rows are those of commit 1ccb099, laid out two at a 
 pnr-unit-<unit>``, after which ``make equiv`` proved the six routed netlists of that commit in 148 s.
 gdv_resp_route and gdv_outbound have not changed since release 1.0, and their rows are those of release 1.0, laid out
 three at a time on three cores each.
+
+The four units of the mirroring engine were laid out on the RTL of commit 8407eef by one run of ``make pnr`` with
+``PNR_UNITS`` naming them, two at a time on three cores each (``PNR_JOBS=2``, ``PNR_CORES=3``, ``SYNTH_THREADS=3``).
+The run then proved the four routed netlists, two at a time on three threads each, and ran ``make gate`` on the
+bridge and the sequencer, whose layouts were not redone. It passed and took 11 minutes 57 seconds in all.
 
 In every unit every net was routed and the detailed router left no violation. The routed cell count leaves out tap
 and filler cells and includes the buffers and the clock tree added by the flow. Slack is the worst over all paths at
@@ -582,6 +654,50 @@ each corner after extraction.
      - +26
      - 5.1
      - 14
+   * - gdv_mirror_join
+     - 8407eef
+     - 92,132
+     - 99,022
+     - 14,159
+     - +127.6
+     - +75.2
+     - +869.5
+     - +34.1
+     - 5.6
+     - 63
+   * - gdv_mirror_hazard
+     - 8407eef
+     - 60,855
+     - 67,748
+     - 9,497
+     - +404.6
+     - +75.0
+     - +990.2
+     - +34.6
+     - 4.5
+     - 29
+   * - gdv_mirror_fork
+     - 8407eef
+     - 11,124
+     - 19,360
+     - 4,527
+     - +491.5
+     - +62.9
+     - +1,038.3
+     - +25.1
+     - 1.9
+     - 6
+   * - gdv_mirror_regs
+     - 8407eef
+     - 667
+     - 960
+     - 126
+     - +605.8
+     - +36.9
+     - +965.3
+     - +22.0
+     - 1.0
+     - 3
 
 On commit 1ccb099 the worst WC setup path of gdv_wr_tracker runs from the input ``ingress_tracker_seg`` to the
 stage-2 segment register (``seg_s2_q``) through 21 logic cells and 29 hold buffers, which take about 1,070 ps at WC.
@@ -589,7 +705,17 @@ The buffers were added to meet the BC hold check of the 20 ps minimum input dela
 (about 350 ps at WC). Every input of a unit laid out alone carries this check. At release 1.0 the same unit had +98
 ps.
 
+Synthesized alone on commit 8407eef, gdv_mirror_join misses the clock by 16.7 ps at its due register (``due_q``, 2
+endpoints), on paths from the input ``regs_join_timeout``. That input takes the 375 ps budget of a block port, although
+in the engine it comes straight from a register of gdv_mirror_regs. The layout meets these paths, and the worst WC
+setup path of the routed unit runs from ``now_q`` to ``due_q`` with +127.6 ps. In gdv_mirror_fork, whose 680 input
+bits each carry the BC hold check, hold repair at clock tree synthesis stopped at its buffer limit after 3,413
+buffers, and repair after global routing added 1,629 more. Hold is met at both corners after routing, and these
+buffers are most of the 8,236 cells that the layout added to the unit.
+
 ``make gate`` in the same run of ``make pnr`` synthesized ``gdv_top`` (129 s) and ``gdv_drain`` (1 s) on commit
 d9915e8, as ``make synth`` does, and passed its three checks: the reset from unknown values (16 s),
 ``flush_record`` (1 s) and ``drain_load`` (8 s), after a build of the harness of 59 s. The drain test measured 475
-cycles from trigger to acknowledge and 721 to done, as it does on the RTL of the same commit.
+cycles from trigger to acknowledge and 721 to done, as it does on the RTL of the same commit. In the run on commit
+8407eef it synthesized ``gdv_top`` (127 s) and ``gdv_drain`` (1 s) and passed the same three checks, in 14 s, 2 s and
+12 s after a build of the harness of 76 s, with the same drain figures. The engine is not yet in the gate-level test.
