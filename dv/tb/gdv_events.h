@@ -16,7 +16,7 @@ constexpr int kFwBeatBytes = 32;
 enum class Resp : uint8_t { okay = 0, exokay = 1, slverr = 2, decerr = 3 };
 
 // every event carries the cycle of the clock edge that completed its handshake, counted from the start of
-// the run with reset included. The host field is the host port, or -1 on the memory and firmware ports.
+// the run with reset included. The host field is the host port, or -1 on the memory, link and firmware ports.
 // serial counts handshakes on that channel of that port since the last global reset, from 0.
 
 struct AddrEvent {
@@ -28,7 +28,7 @@ struct AddrEvent {
   uint8_t len = 0;
   uint8_t size = 0;
   uint8_t burst = 0;
-  // bar on the host slave, persistent bit on memory AW, zero elsewhere
+  // bar on the host slave, persistent bit on memory and link AW, zero elsewhere
   uint8_t user = 0;
 };
 
@@ -101,8 +101,10 @@ struct ResetEvent {
   bool asserted = false;
 };
 
-// drain sequencer ports. Levels are reported in the first cycle they are sampled at their new value, and the
-// log port's handshakes as on the other ports, with host -1.
+// level ports of the drain sequencer and the mirroring engine. Levels are reported in the first cycle they are
+// sampled at their new value, and the log and link ports' handshakes as on the other ports, with host -1. A run
+// starts with mirror_link_up high and every other level low. A level that changes during a reset is reported in
+// the first cycle after it.
 struct LevelEvent {
   uint64_t cycle = 0;
   bool level = false;
@@ -152,10 +154,13 @@ class PersistImage {
   std::unordered_map<uint64_t, Line> lines_;
 };
 
-// power-fail snapshot at the end of a cycle, with an image that is only valid during the call
+// power-fail snapshot at the end of a cycle, with images that are only valid during the call. The partner
+// image holds the bytes that the partner appliance has protected, at link addresses with bits 63:52 cleared, and
+// each byte keeps the serial of the link AW that last wrote it.
 struct SnapshotEvent {
   uint64_t cycle = 0;
   const PersistImage* image = nullptr;
+  const PersistImage* partner = nullptr;
 };
 
 // contents of memory that was never written, so that reads of it can be predicted
@@ -170,8 +175,9 @@ inline uint8_t host_initial_byte(int host, uint64_t addr) {
 }
 
 // events of one cycle are reported in this order: reset, link, APB, the slave AW, AR, W, B and R of each host
-// in turn, the memory port AW, W, B, AR and R, the master AW, W, B, AR and R of each host in turn, the firmware
-// port AW, W, B, AR and R, then the drain sequencer's events in the order declared below, and the snapshot last.
+// in turn, the bridge memory port AW, W, B, AR and R, the memory port AW, W, B, AR and R, the master AW, W, B, AR
+// and R of each host in turn, the firmware port AW, W, B, AR and R, then the drain sequencer's events and the
+// mirroring engine's events, each in the order declared below, and the snapshot last.
 class Observer {
  public:
   virtual ~Observer() = default;
@@ -194,7 +200,14 @@ class Observer {
   virtual void on_host_out_ar(const AddrEvent&) {}
   virtual void on_host_out_r(const WideREvent&) {}
 
-  // memory master (mem_*)
+  // bridge memory master (bmem_*), between the bridge and the mirroring engine
+  virtual void on_bmem_aw(const AddrEvent&) {}
+  virtual void on_bmem_w(const MemWEvent&) {}
+  virtual void on_bmem_b(const BEvent&) {}
+  virtual void on_bmem_ar(const AddrEvent&) {}
+  virtual void on_bmem_r(const MemREvent&) {}
+
+  // memory master into the fabric (mem_*), the fabric side of the mirroring engine
   virtual void on_mem_aw(const AddrEvent&) {}
   virtual void on_mem_w(const MemWEvent&) {}
   virtual void on_mem_b(const BEvent&) {}
@@ -220,6 +233,14 @@ class Observer {
   virtual void on_drain_done(const LevelEvent&) {}
   virtual void on_drain_ok(const LevelEvent&) {}
   virtual void on_drain_irq(const LevelEvent&) {}
+
+  // mirroring engine: mirror_link_up, its apb slave, the link master (link_*, 64-bit address) and mirror_irq
+  virtual void on_mirror_link_up(const LevelEvent&) {}
+  virtual void on_mirror_apb(const ApbEvent&) {}
+  virtual void on_link_aw(const AddrEvent&) {}
+  virtual void on_link_w(const MemWEvent&) {}
+  virtual void on_link_b(const BEvent&) {}
+  virtual void on_mirror_irq(const LevelEvent&) {}
 
   virtual void on_snapshot(const SnapshotEvent&) {}
 
