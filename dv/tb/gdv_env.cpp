@@ -107,6 +107,90 @@ void ChannelRule::check(bool valid, bool ready, const uint64_t* payload, int wor
   if (waiting_) std::memcpy(held_.data(), payload, sizeof(uint64_t) * words);
 }
 
+// bridge memory port monitor
+
+void BridgeMemoryMonitor::reset() {
+  aw_queue_.clear();
+  b_wait_.clear();
+  w_queue_.clear();
+  serial_ = 0;
+  read_serial_ = 0;
+}
+
+bool BridgeMemoryMonitor::idle() const { return aw_queue_.empty() && w_queue_.empty() && writes_waiting_for_b() == 0; }
+
+size_t BridgeMemoryMonitor::writes_waiting_for_b() const {
+  size_t count = 0;
+  for (const auto& entry : b_wait_) count += entry.second.size();
+  return count;
+}
+
+void BridgeMemoryMonitor::observe(const MemRequestPins& request, const MemResponsePins& response, uint64_t cycle) {
+  if (request.aw_valid && response.aw_ready) {
+    MemWrite write;
+    write.serial = serial_++;
+    write.id = request.aw_id;
+    write.addr = request.aw_addr;
+    write.len = request.aw_len;
+    write.persistent = request.aw_user;
+    write.aw_cycle = cycle;
+    aw_queue_.push_back(write);
+    b_wait_[write.id].push_back(write);
+  }
+  if (request.w_valid && response.w_ready) {
+    MemWEvent beat;
+    beat.cycle = cycle;
+    beat.data = request.w_data;
+    beat.strb = request.w_strb;
+    beat.last = request.w_last;
+    w_queue_.push_back(beat);
+  }
+  while (!aw_queue_.empty() && !w_queue_.empty()) {
+    MemWrite& write = aw_queue_.front();
+    const MemWEvent beat = w_queue_.front();
+    w_queue_.pop_front();
+    const uint64_t beat_addr = (write.addr & ~uint64_t{63}) + 64ull * write.beats;
+    for (int lane = 0; lane < kMemBeatBytes; ++lane) {
+      if ((beat.strb >> lane) & 1) write.bytes.emplace_back(beat_addr + lane, beat.data[lane]);
+    }
+    ++write.beats;
+    if (!beat.last) continue;
+    write.last_cycle = cycle;
+    for (MemWrite& waiting : b_wait_[write.id]) {
+      if (waiting.serial == write.serial) {
+        waiting = write;
+        break;
+      }
+    }
+    const MemWrite done = write;
+    aw_queue_.pop_front();
+    if (on_write) on_write(done);
+  }
+  if (response.b_valid && request.b_ready) {
+    std::deque<MemWrite>& queue = b_wait_[response.b_id];
+    if (queue.empty() || queue.front().last_cycle == 0) {
+      if (error_.empty())
+        error_ = "bridge memory port: B for ID " + hex(response.b_id) + " at cycle " + std::to_string(cycle) +
+                 " with no write of that ID complete";
+    } else {
+      MemWrite write = queue.front();
+      queue.pop_front();
+      write.b_cycle = cycle;
+      write.resp = static_cast<Resp>(response.b_resp);
+      if (on_b) on_b(write);
+    }
+  }
+  if (request.ar_valid && response.ar_ready) {
+    MemRead read;
+    read.serial = read_serial_++;
+    read.id = request.ar_id;
+    read.addr = request.ar_addr;
+    read.len = request.ar_len;
+    read.ar_cycle = cycle;
+    if (on_read) on_read(read);
+  }
+}
+
 // environment
 
 Env::Env(uint64_t seed, int argc, char** argv) : random(seed ^ 0x5EEDull) {
@@ -129,11 +213,16 @@ Env::Env(uint64_t seed, int argc, char** argv) : random(seed ^ 0x5EEDull) {
   }
   fabric = std::make_unique<Fabric>(seed * 16 + 8);
   fabric->on_write = [this](const MemWrite& write) {
-    scoreboard.mem_write(write);
     if (on_mem_write) on_mem_write(write);
   };
-  fabric->on_b = [this](const MemWrite& write) { scoreboard.mem_b(write); };
-  fabric->on_read = [this](const MemRead& read) { scoreboard.mem_read(read); };
+
+  // the scoreboard checks what the bridge sent and the B that it got, which with mirroring on can differ from
+  // the fabric's
+  bridge_memory.on_write = [this](const MemWrite& write) { scoreboard.mem_write(write); };
+  bridge_memory.on_b = [this](const MemWrite& write) { scoreboard.mem_b(write); };
+  bridge_memory.on_read = [this](const MemRead& read) { scoreboard.mem_read(read); };
+  link = std::make_unique<LinkController>(seed * 16 + 12);
+  mirror_apb = std::make_unique<ApbMaster>(seed * 16 + 13);
   firmware_apb = std::make_unique<ApbMaster>(seed * 16 + 9);
   firmware = std::make_unique<AxiMaster>("firmware", seed * 16 + 10);
   drain_apb = std::make_unique<ApbMaster>(seed * 16 + 11);
@@ -142,9 +231,11 @@ Env::Env(uint64_t seed, int argc, char** argv) : random(seed ^ 0x5EEDull) {
   fabric->log.on_b = [this](const MemWrite& write) { drain.log_responses.push_back(write); };
   fabric->on_snapshot = [this](const PersistImage& image, uint64_t cycle) {
     scoreboard.drain_snapshot(image, cycle);
+    link->take_snapshot();
     SnapshotEvent event;
     event.cycle = cycle;
     event.image = &image;
+    event.partner = &link->image();
     for (Observer* observer : observers_) observer->on_snapshot(event);
   };
   bool use_model = true;
@@ -155,12 +246,15 @@ Env::Env(uint64_t seed, int argc, char** argv) : random(seed ^ 0x5EEDull) {
   if (use_model) {
     model_ = make_reference_model();
     observers_.push_back(model_.get());
+    bridge_observers_.push_back(model_.get());
+    models_.push_back(model_.get());
   }
 #endif
   for (int index = 1; index < argc; ++index) {
     if (std::strcmp(argv[index], "+trace_ports") == 0) {
       logger_ = std::make_unique<Logger>();
       observers_.push_back(logger_.get());
+      full_observers_.push_back(logger_.get());
     }
   }
   link_up_.fill(true);
@@ -197,11 +291,20 @@ std::string Env::error() const {
   if (!firmware_apb->error.empty()) return firmware_apb->error;
   if (!drain_apb->error.empty()) return "drain APB: " + drain_apb->error;
   if (!power_controller.error().empty()) return power_controller.error();
-  if (model_) {
-    const std::string model_error = model_->first_error();
+  if (!bridge_memory.error().empty()) return bridge_memory.error();
+  if (!link->error().empty()) return link->error();
+  if (!mirror_apb->error.empty()) return "mirror APB: " + mirror_apb->error;
+  for (const Observer* model : models_) {
+    const std::string model_error = model->first_error();
     if (!model_error.empty()) return "model: " + model_error;
   }
   return {};
+}
+
+void Env::attach_model(Observer* model) {
+  observers_.push_back(model);
+  full_observers_.push_back(model);
+  models_.push_back(model);
 }
 
 void Env::assert_reset() {
@@ -219,6 +322,14 @@ void Env::assert_reset() {
   firmware_apb->reset();
   firmware->reset();
   drain_apb->reset();
+  link->reset();
+  mirror_apb->reset();
+  bridge_memory.reset();
+  bridge_serial_.fill(0);
+  link_serial_.fill(0);
+  for (ChannelRule& rule : bridge_rules_) rule.reset();
+  for (ChannelRule& rule : link_rules_) rule.reset();
+  mirror_apb_rule_.reset();
   mem_serial_.fill(0);
   fw_serial_.fill(0);
   log_serial_.fill(0);
@@ -236,6 +347,7 @@ void Env::release_reset() {
   reset_low_ = false;
   cycles_since_reset_ = 0;
   last_progress_ = cycle_;
+  last_link_b_ = cycle_;
   reset_event_pending_ = true;
 }
 
@@ -251,9 +363,9 @@ void Env::set_link(int index, bool up) { link_up_[index] = up; }
 void Env::drive_inputs() {
   Vgdv_tb_top& top = *top_;
   top.rst_n = !reset_low_;
-  uint8_t link = 0;
-  for (int index = 0; index < kHosts; ++index) link |= uint8_t(link_up_[index]) << index;
-  top.host_link_up = link;
+  uint8_t host_links = 0;
+  for (int index = 0; index < kHosts; ++index) host_links |= uint8_t(link_up_[index]) << index;
+  top.host_link_up = host_links;
 
   for (int h = 0; h < kHosts; ++h) {
     const AxiRequestPins& in = host_in_request_[h];
@@ -346,6 +458,20 @@ void Env::drive_inputs() {
   top.log_bvalid = log_response_.b_valid;
   top.log_bid = log_response_.b_id;
   top.log_bresp = log_response_.b_resp;
+
+  top.link_awready = link_response_.aw_ready;
+  top.link_wready = link_response_.w_ready;
+  top.link_bvalid = link_response_.b_valid;
+  top.link_bid = link_response_.b_id;
+  top.link_bresp = link_response_.b_resp;
+  top.mirror_link_up = link->link_up();
+  top.mirror_apb_psel = mirror_apb_pins_.psel;
+  top.mirror_apb_penable = mirror_apb_pins_.penable;
+  top.mirror_apb_pwrite = mirror_apb_pins_.pwrite;
+  top.mirror_apb_paddr = static_cast<uint8_t>(mirror_apb_pins_.paddr);
+  top.mirror_apb_pwdata = mirror_apb_pins_.pwdata;
+  top.mirror_apb_pstrb = mirror_apb_pins_.pstrb;
+  top.mirror_apb_pprot = mirror_apb_pins_.pprot;
 }
 
 void Env::sample_outputs() {
@@ -446,6 +572,58 @@ void Env::sample_outputs() {
   drain_done_ = top.drain_done;
   drain_ok_ = top.drain_ok;
   drain_irq_ = top.drain_irq;
+
+  MemRequestPins& bridge = bridge_request_;
+  bridge.aw_valid = top.bmem_awvalid;
+  bridge.aw_id = top.bmem_awid;
+  bridge.aw_addr = top.bmem_awaddr;
+  bridge.aw_len = top.bmem_awlen;
+  bridge.aw_size = top.bmem_awsize;
+  bridge.aw_burst = top.bmem_awburst;
+  bridge.aw_user = top.bmem_awuser;
+  bridge.w_valid = top.bmem_wvalid;
+  get_bytes(top.bmem_wdata, 0, 64, bridge.w_data.data());
+  bridge.w_strb = top.bmem_wstrb;
+  bridge.w_last = top.bmem_wlast;
+  bridge.b_ready = top.bmem_bready;
+  bridge.ar_valid = top.bmem_arvalid;
+  bridge.ar_id = top.bmem_arid;
+  bridge.ar_addr = top.bmem_araddr;
+  bridge.ar_len = top.bmem_arlen;
+  bridge.ar_size = top.bmem_arsize;
+  bridge.ar_burst = top.bmem_arburst;
+  bridge.r_ready = top.bmem_rready;
+  MemResponsePins& engine = bridge_response_;
+  engine.aw_ready = top.bmem_awready;
+  engine.w_ready = top.bmem_wready;
+  engine.b_valid = top.bmem_bvalid;
+  engine.b_id = top.bmem_bid;
+  engine.b_resp = top.bmem_bresp;
+  engine.ar_ready = top.bmem_arready;
+  engine.r_valid = top.bmem_rvalid;
+  engine.r_id = top.bmem_rid;
+  get_bytes(top.bmem_rdata, 0, 64, engine.r_data.data());
+  engine.r_resp = top.bmem_rresp;
+  engine.r_last = top.bmem_rlast;
+
+  MemRequestPins& link_pins = link_request_;
+  link_pins.aw_valid = top.link_awvalid;
+  link_pins.aw_id = top.link_awid;
+  link_pins.aw_addr = top.link_awaddr;
+  link_pins.aw_len = top.link_awlen;
+  link_pins.aw_size = top.link_awsize;
+  link_pins.aw_burst = top.link_awburst;
+  link_pins.aw_user = top.link_awuser;
+  link_pins.w_valid = top.link_wvalid;
+  get_bytes(top.link_wdata, 0, 64, link_pins.w_data.data());
+  link_pins.w_strb = top.link_wstrb;
+  link_pins.w_last = top.link_wlast;
+  link_pins.b_ready = top.link_bready;
+  mirror_link_up_ = top.mirror_link_up;
+  mirror_apb_pready_ = top.mirror_apb_pready;
+  mirror_apb_prdata_ = top.mirror_apb_prdata;
+  mirror_apb_pslverr_ = top.mirror_apb_pslverr;
+  mirror_irq_ = top.mirror_irq;
 }
 
 void Env::check_rules() {
@@ -474,6 +652,7 @@ void Env::check_rules() {
       fail("firmware port drives VALID or READY during reset at cycle " + std::to_string(cycle_));
     if (apb_pready_) fail("APB PREADY during reset at cycle " + std::to_string(cycle_));
     check_drain_rules();
+    check_mirror_rules();
     return;
   }
 
@@ -527,6 +706,69 @@ void Env::check_rules() {
   pack(fw_response_.r_data.data(), 32, words + 2);
   fw_rules_[4].check(fw_response_.r_valid, fw_request_.r_ready, words, 6, cycle_, "firmware R", error);
   check_drain_rules();
+  check_mirror_rules();
+}
+
+void Env::check_mirror_rules() {
+  const std::string when = " at cycle " + std::to_string(cycle_);
+  if (reset_low_) {
+    const MemResponsePins& engine = bridge_response_;
+    if (engine.aw_ready || engine.w_ready || engine.b_valid || engine.ar_ready || engine.r_valid)
+      fail("mirroring engine drives READY or VALID to the bridge during reset" + when);
+    if (link_request_.aw_valid || link_request_.w_valid || link_request_.b_ready)
+      fail("link port drives VALID or READY during reset" + when);
+    if (mirror_apb_pready_) fail("mirror APB PREADY during reset" + when);
+    if (mirror_irq_) fail("mirror_irq high during reset" + when);
+    return;
+  }
+
+  uint64_t words[12];
+  const MemRequestPins& bridge = bridge_request_;
+  const MemResponsePins& engine = bridge_response_;
+  words[0] = bridge.aw_id;
+  words[1] = bridge.aw_addr;
+  words[2] = bridge.aw_len | (uint64_t(bridge.aw_size) << 8) | (uint64_t(bridge.aw_burst) << 16) |
+             (uint64_t(bridge.aw_user) << 24);
+  bridge_rules_[0].check(bridge.aw_valid, engine.aw_ready, words, 3, cycle_, "bridge memory AW", error_);
+  pack(bridge.w_data.data(), 64, words);
+  words[8] = bridge.w_strb;
+  words[9] = bridge.w_last;
+  bridge_rules_[1].check(bridge.w_valid, engine.w_ready, words, 10, cycle_, "bridge memory W", error_);
+  words[0] = engine.b_id;
+  words[1] = engine.b_resp;
+  bridge_rules_[2].check(engine.b_valid, bridge.b_ready, words, 2, cycle_, "bridge memory B", error_);
+  words[0] = bridge.ar_id;
+  words[1] = bridge.ar_addr;
+  words[2] = bridge.ar_len | (uint64_t(bridge.ar_size) << 8) | (uint64_t(bridge.ar_burst) << 16);
+  bridge_rules_[3].check(bridge.ar_valid, engine.ar_ready, words, 3, cycle_, "bridge memory AR", error_);
+  words[0] = engine.r_id;
+  words[1] = engine.r_resp | (uint64_t(engine.r_last) << 8);
+  pack(engine.r_data.data(), 64, words + 2);
+  bridge_rules_[4].check(engine.r_valid, bridge.r_ready, words, 10, cycle_, "bridge memory R", error_);
+
+  const MemRequestPins& link_pins = link_request_;
+  words[0] = link_pins.aw_id;
+  words[1] = link_pins.aw_addr;
+  words[2] = link_pins.aw_len | (uint64_t(link_pins.aw_size) << 8) | (uint64_t(link_pins.aw_burst) << 16) |
+             (uint64_t(link_pins.aw_user) << 24);
+  link_rules_[0].check(link_pins.aw_valid, link_response_.aw_ready, words, 3, cycle_, "link AW", error_);
+  pack(link_pins.w_data.data(), 64, words);
+  words[8] = link_pins.w_strb;
+  words[9] = link_pins.w_last;
+  link_rules_[1].check(link_pins.w_valid, link_response_.w_ready, words, 10, cycle_, "link W", error_);
+  words[0] = link_response_.b_id;
+  words[1] = link_response_.b_resp;
+  link_rules_[2].check(link_response_.b_valid, link_pins.b_ready, words, 2, cycle_, "link B", error_);
+
+  const ApbPins& apb_pins = mirror_apb_pins_;
+  words[0] = apb_pins.paddr | (uint64_t(apb_pins.pwrite) << 16) | (uint64_t(apb_pins.pstrb) << 24) |
+             (uint64_t(apb_pins.pprot) << 32);
+  words[1] = apb_pins.pwdata;
+  mirror_apb_rule_.check(apb_pins.psel, apb_pins.penable && mirror_apb_pready_, words, 2, cycle_, "mirror APB",
+                         error_);
+
+  // BREADY rises in the first cycle out of reset, as on the memory port
+  if (cycles_since_reset_ > 4 && !link_pins.b_ready) fail("link BREADY low out of reset" + when);
 }
 
 void Env::check_drain_rules() {
@@ -678,36 +920,69 @@ void Env::notify() {
       wide_r(&Observer::on_host_in_r, h, serial[4], reply.r_id, reply.r_data, reply.r_resp, reply.r_last);
   }
 
-  // memory port
-  const MemRequestPins& mem_request = mem_request_;
-  const MemResponsePins& mem_reply = mem_response_;
-  if (mem_request.aw_valid && mem_reply.aw_ready)
-    address(&Observer::on_mem_aw, -1, mem_serial_[0], mem_request.aw_id, mem_request.aw_addr, mem_request.aw_len,
-            mem_request.aw_size, mem_request.aw_burst, mem_request.aw_user);
-  if (mem_request.w_valid && mem_reply.w_ready) {
-    MemWEvent event;
-    event.cycle = cycle_;
-    event.serial = mem_serial_[1]++;
-    event.data = mem_request.w_data;
-    event.strb = mem_request.w_strb;
-    event.last = mem_request.w_last;
-    for (Observer* observer : observers_) observer->on_mem_w(event);
-  }
-  if (mem_reply.b_valid && mem_request.b_ready)
-    response(&Observer::on_mem_b, -1, mem_serial_[2], mem_reply.b_id, mem_reply.b_resp);
-  if (mem_request.ar_valid && mem_reply.ar_ready)
-    address(&Observer::on_mem_ar, -1, mem_serial_[3], mem_request.ar_id, mem_request.ar_addr, mem_request.ar_len,
-            mem_request.ar_size, mem_request.ar_burst, 0);
-  if (mem_reply.r_valid && mem_request.r_ready) {
-    MemREvent event;
-    event.cycle = cycle_;
-    event.serial = mem_serial_[4]++;
-    event.id = mem_reply.r_id;
-    event.data = mem_reply.r_data;
-    event.resp = static_cast<Resp>(mem_reply.r_resp);
-    event.last = mem_reply.r_last;
-    for (Observer* observer : observers_) observer->on_mem_r(event);
-  }
+  // bridge memory port, seen as the memory port by models of the bridge alone
+  auto memory_port = [this](const MemRequestPins& request, const MemResponsePins& reply,
+                            std::array<uint64_t, 5>& serial, bool bridge_side) {
+    auto send = [&](auto full_call, auto bridge_call, const auto& event) {
+      for (Observer* observer : full_observers_) (observer->*full_call)(event);
+      if (bridge_side) {
+        for (Observer* observer : bridge_observers_) (observer->*bridge_call)(event);
+      }
+    };
+    AddrEvent address;
+    address.cycle = cycle_;
+    if (request.aw_valid && reply.aw_ready) {
+      address.serial = serial[0]++;
+      address.id = request.aw_id;
+      address.addr = request.aw_addr;
+      address.len = request.aw_len;
+      address.size = request.aw_size;
+      address.burst = request.aw_burst;
+      address.user = request.aw_user;
+      send(bridge_side ? &Observer::on_bmem_aw : &Observer::on_mem_aw, &Observer::on_mem_aw, address);
+    }
+    if (request.w_valid && reply.w_ready) {
+      MemWEvent event;
+      event.cycle = cycle_;
+      event.serial = serial[1]++;
+      event.data = request.w_data;
+      event.strb = request.w_strb;
+      event.last = request.w_last;
+      send(bridge_side ? &Observer::on_bmem_w : &Observer::on_mem_w, &Observer::on_mem_w, event);
+    }
+    if (reply.b_valid && request.b_ready) {
+      BEvent event;
+      event.cycle = cycle_;
+      event.serial = serial[2]++;
+      event.id = reply.b_id;
+      event.resp = static_cast<Resp>(reply.b_resp);
+      send(bridge_side ? &Observer::on_bmem_b : &Observer::on_mem_b, &Observer::on_mem_b, event);
+    }
+    if (request.ar_valid && reply.ar_ready) {
+      address.serial = serial[3]++;
+      address.id = request.ar_id;
+      address.addr = request.ar_addr;
+      address.len = request.ar_len;
+      address.size = request.ar_size;
+      address.burst = request.ar_burst;
+      address.user = 0;
+      send(bridge_side ? &Observer::on_bmem_ar : &Observer::on_mem_ar, &Observer::on_mem_ar, address);
+    }
+    if (reply.r_valid && request.r_ready) {
+      MemREvent event;
+      event.cycle = cycle_;
+      event.serial = serial[4]++;
+      event.id = reply.r_id;
+      event.data = reply.r_data;
+      event.resp = static_cast<Resp>(reply.r_resp);
+      event.last = reply.r_last;
+      send(bridge_side ? &Observer::on_bmem_r : &Observer::on_mem_r, &Observer::on_mem_r, event);
+    }
+  };
+  memory_port(bridge_request_, bridge_response_, bridge_serial_, true);
+
+  // memory port, the fabric side of the mirroring engine
+  memory_port(mem_request_, mem_response_, mem_serial_, false);
 
   // host master ports
   for (int h = 0; h < kHosts; ++h) {
@@ -759,6 +1034,13 @@ void Env::agents_observe() {
   fabric->observe_log(log_request_, cycle_);
   power_controller.observe(drain_done_, drain_ok_, cycle_);
   fabric->observe_done(drain_done_, cycle_);
+
+  if (bridge_request_.w_valid && bridge_response_.w_ready) ++bridge_w_beats;
+  if (link_request_.w_valid && link_response_.w_ready) ++link_w_beats;
+  if (link_response_.b_valid && link_request_.b_ready) last_link_b_ = cycle_;
+  bridge_memory.observe(bridge_request_, bridge_response_, cycle_);
+  link->observe(link_request_, cycle_);
+  mirror_apb->observe(mirror_apb_pready_, mirror_apb_prdata_, mirror_apb_pslverr_);
 }
 
 void Env::notify_drain() {
@@ -876,6 +1158,72 @@ void Env::notify_drain() {
   level(4, drain_irq_, &Observer::on_drain_irq);
 }
 
+template <typename Event>
+void Env::broadcast(void (Observer::*call)(const Event&), const Event& event) {
+  for (Observer* observer : observers_) (observer->*call)(event);
+}
+
+void Env::notify_mirror() {
+  if (reset_low_ || observers_.empty()) return;
+
+  auto level = [this](int index, bool value, void (Observer::*call)(const LevelEvent&)) {
+    if (mirror_levels_seen_[index] == value) return;
+    mirror_levels_seen_[index] = value;
+    LevelEvent event;
+    event.cycle = cycle_;
+    event.level = value;
+    broadcast(call, event);
+  };
+  level(0, mirror_link_up_, &Observer::on_mirror_link_up);
+
+  if (mirror_apb_pins_.psel && mirror_apb_pins_.penable && mirror_apb_pready_) {
+    ApbEvent event;
+    event.cycle = cycle_;
+    event.addr = mirror_apb_pins_.paddr;
+    event.write = mirror_apb_pins_.pwrite;
+    event.wdata = mirror_apb_pins_.pwdata;
+    event.strb = mirror_apb_pins_.pstrb;
+    event.prot = mirror_apb_pins_.pprot;
+    event.rdata = mirror_apb_prdata_;
+    event.slverr = mirror_apb_pslverr_;
+    broadcast(&Observer::on_mirror_apb, event);
+  }
+
+  const MemRequestPins& request = link_request_;
+  const MemResponsePins& reply = link_response_;
+  if (request.aw_valid && reply.aw_ready) {
+    AddrEvent event;
+    event.cycle = cycle_;
+    event.serial = link_serial_[0]++;
+    event.id = request.aw_id;
+    event.addr = request.aw_addr;
+    event.len = request.aw_len;
+    event.size = request.aw_size;
+    event.burst = request.aw_burst;
+    event.user = request.aw_user;
+    broadcast(&Observer::on_link_aw, event);
+  }
+  if (request.w_valid && reply.w_ready) {
+    MemWEvent event;
+    event.cycle = cycle_;
+    event.serial = link_serial_[1]++;
+    event.data = request.w_data;
+    event.strb = request.w_strb;
+    event.last = request.w_last;
+    broadcast(&Observer::on_link_w, event);
+  }
+  if (reply.b_valid && request.b_ready) {
+    BEvent event;
+    event.cycle = cycle_;
+    event.serial = link_serial_[2]++;
+    event.id = reply.b_id;
+    event.resp = static_cast<Resp>(reply.b_resp);
+    broadcast(&Observer::on_link_b, event);
+  }
+
+  level(1, mirror_irq_, &Observer::on_mirror_irq);
+}
+
 void Env::step() {
   if (reset_low_) {
     for (int h = 0; h < kHosts; ++h) {
@@ -887,6 +1235,8 @@ void Env::step() {
     apb_pins_ = ApbPins{};
     drain_apb_pins_ = ApbPins{};
     log_response_ = MemResponsePins{};
+    link_response_ = MemResponsePins{};
+    mirror_apb_pins_ = ApbPins{};
   } else {
     for (int h = 0; h < kHosts; ++h) {
       host[h]->drive(host_in_request_[h]);
@@ -897,6 +1247,8 @@ void Env::step() {
     firmware_apb->drive(apb_pins_);
     drain_apb->drive(drain_apb_pins_);
     fabric->drive_log(log_response_, cycle_);
+    link->drive(link_response_, cycle_);
+    mirror_apb->drive(mirror_apb_pins_);
   }
 
   drive_inputs();
@@ -916,6 +1268,7 @@ void Env::step() {
   check_rules();
   notify();
   notify_drain();
+  notify_mirror();
   request_two_before_ = !reset_low_ && request_before_;
   request_before_ = !reset_low_ && drain_request_;
   ack_before_ = !reset_low_ && drain_ack_;
@@ -965,6 +1318,8 @@ bool Env::run_until(const std::function<bool()>& done, uint64_t timeout) {
       for (int h = 0; h < kHosts; ++h) {
         if (!host[h]->idle()) busy += " host " + std::to_string(h) + " (" + host[h]->describe() + ")";
       }
+      if (!link->idle() && cycle_ - last_link_b_ > hang_cycles)
+        busy += " link (" + std::to_string(link->bursts_waiting_for_b()) + " B)";
       if (!busy.empty()) {
         fail("no host request completed for " + std::to_string(hang_cycles) + " cycles:" + busy);
         return false;
@@ -1095,6 +1450,16 @@ DrainLog Env::snapshot_drain_log(uint64_t addr) const {
   return words;
 }
 
+// mirroring engine helpers
+
+ApbOpPtr Env::mirror_apb_op(uint8_t addr, bool write, uint32_t data) {
+  return apb_submit(*mirror_apb, addr, write, data);
+}
+
+void Env::mirror_write(uint8_t addr, uint32_t data) { apb_write_on(*mirror_apb, "mirror APB", addr, data); }
+
+uint32_t Env::mirror_read(uint8_t addr) { return apb_read_on(*mirror_apb, "mirror APB", addr); }
+
 // host helpers
 
 OpPtr Env::host_write(int index, uint32_t id, uint64_t addr, const std::vector<uint8_t>& bytes, uint8_t bar) {
@@ -1156,7 +1521,8 @@ bool Env::idle() const {
   for (int h = 0; h < kHosts; ++h) {
     if (!host[h]->idle() || !host_memory[h]->idle()) return false;
   }
-  return fabric->idle() && firmware->idle() && firmware_apb->idle() && drain_apb->idle();
+  return fabric->idle() && firmware->idle() && firmware_apb->idle() && drain_apb->idle() && link->idle() &&
+         mirror_apb->idle() && bridge_memory.idle();
 }
 
 bool Env::finish(uint64_t timeout) {
@@ -1168,7 +1534,11 @@ bool Env::finish(uint64_t timeout) {
         if (!host_memory[h]->idle()) busy += " host" + std::to_string(h) + "-memory";
       }
       if (!fabric->idle()) busy += " fabric(" + std::to_string(fabric->writes_waiting_for_b()) + " B)";
+      if (!link->idle()) busy += " link(" + std::to_string(link->bursts_waiting_for_b()) + " B)";
+      if (!bridge_memory.idle())
+        busy += " bridge memory port(" + std::to_string(bridge_memory.writes_waiting_for_b()) + " B)";
       if (!firmware->idle()) busy += " firmware";
+      if (!mirror_apb->idle()) busy += " mirror apb";
       if (!scoreboard.settled()) busy += " writes or records still due";
       fail("ports not idle after " + std::to_string(timeout) + " cycles:" + busy);
     }
@@ -1189,12 +1559,15 @@ bool Env::finish(uint64_t timeout) {
       if (!host_memory[h]->idle()) busy += " host " + std::to_string(h) + " memory";
     }
     if (!fabric->idle()) busy += " fabric (" + std::to_string(fabric->writes_waiting_for_b()) + " B)";
+    if (!link->idle()) busy += " link (" + std::to_string(link->bursts_waiting_for_b()) + " B)";
+    if (!bridge_memory.idle()) busy += " bridge memory port";
     if (!firmware->idle()) busy += " firmware";
     if (!firmware_apb->idle()) busy += " apb";
+    if (!mirror_apb->idle()) busy += " mirror apb";
     fail("ports not idle after the final accesses:" + busy);
   }
   scoreboard.end_checks(fabric->memory(), fabric->image(), cycle_);
-  if (model_) model_->on_end(cycle_);
+  for (Observer* model : models_) model->on_end(cycle_);
   return error().empty();
 }
 

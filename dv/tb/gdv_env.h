@@ -2,7 +2,9 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -10,6 +12,7 @@
 #include "gdv_agents.h"
 #include "gdv_events.h"
 #include "gdv_fabric.h"
+#include "gdv_link.h"
 #include "gdv_scoreboard.h"
 
 class VerilatedContext;
@@ -112,6 +115,28 @@ struct DrainSetup {
 // the 128-byte drain log as 32 words, beat 0 in words 0-15
 using DrainLog = std::array<uint32_t, 32>;
 
+// writes and reads that the bridge issued on its memory port, completed with the response that the bridge got
+class BridgeMemoryMonitor {
+ public:
+  void reset();
+  void observe(const MemRequestPins& request, const MemResponsePins& response, uint64_t cycle);
+  bool idle() const;
+  const std::string& error() const { return error_; }
+  size_t writes_waiting_for_b() const;
+
+  std::function<void(const MemWrite&)> on_write;
+  std::function<void(const MemWrite&)> on_b;
+  std::function<void(const MemRead&)> on_read;
+
+ private:
+  std::deque<MemWrite> aw_queue_;
+  std::map<uint32_t, std::deque<MemWrite>> b_wait_;
+  std::deque<MemWEvent> w_queue_;
+  uint64_t serial_ = 0;
+  uint64_t read_serial_ = 0;
+  std::string error_;
+};
+
 // address plan shared by the tests
 uint64_t window_base(int host, int window);
 uint64_t window_xlat(int host, int window);
@@ -159,6 +184,14 @@ class Env {
   bool quiesce_ack() const { return drain_ack_; }
   bool drain_irq() const { return drain_irq_; }
 
+  // mirroring engine and its link
+  ApbOpPtr mirror_apb_op(uint8_t addr, bool write, uint32_t data);
+  void mirror_write(uint8_t addr, uint32_t data);
+  uint32_t mirror_read(uint8_t addr);
+  void set_mirror_link(bool up) { link->set_link_up(up); }
+  bool mirror_irq() const { return mirror_irq_; }
+  const PersistImage& partner_image() const { return link->image(); }
+
   // hosts
   OpPtr host_write(int host, uint32_t id, uint64_t addr, const std::vector<uint8_t>& bytes, uint8_t bar = 2);
   OpPtr host_read(int host, uint32_t id, uint64_t addr, int bytes, uint8_t bar = 2);
@@ -175,6 +208,8 @@ class Env {
 
   // first failure from any checker, the model included
   std::string error() const;
+  // another model on every event, its first error and end checks taken as the reference model's
+  void attach_model(Observer* model);
   void fail(const std::string& what) {
     if (error_.empty()) error_ = what;
   }
@@ -185,6 +220,9 @@ class Env {
   std::unique_ptr<ApbMaster> firmware_apb;
   std::unique_ptr<AxiMaster> firmware;
   std::unique_ptr<ApbMaster> drain_apb;
+  std::unique_ptr<LinkController> link;
+  std::unique_ptr<ApbMaster> mirror_apb;
+  BridgeMemoryMonitor bridge_memory;
   PowerSupply power;
   PowerController power_controller;
   DrainTrace drain;
@@ -198,6 +236,8 @@ class Env {
   // per-cycle statistics
   uint64_t mem_w_beats = 0;
   uint64_t mem_r_beats = 0;
+  uint64_t bridge_w_beats = 0;
+  uint64_t link_w_beats = 0;
   std::function<void()> on_cycle;
   std::function<void(const MemWrite&)> on_mem_write;
 
@@ -209,6 +249,10 @@ class Env {
   void notify_drain();
   void agents_observe();
   void check_drain_rules();
+  void check_mirror_rules();
+  void notify_mirror();
+  template <typename Event>
+  void broadcast(void (Observer::*call)(const Event&), const Event& event);
   ApbOpPtr apb_submit(ApbMaster& master, uint16_t addr, bool write, uint32_t data);
   void apb_write_on(ApbMaster& master, const char* port, uint16_t addr, uint32_t data);
   uint32_t apb_read_on(ApbMaster& master, const char* port, uint16_t addr);
@@ -217,9 +261,15 @@ class Env {
   std::unique_ptr<Vgdv_tb_top> top_;
   std::unique_ptr<Observer> model_;
   std::unique_ptr<Observer> logger_;
+  // every observer, split into those that see both memory ports and those that take the bridge memory port as
+  // their memory port
   std::vector<Observer*> observers_;
+  std::vector<Observer*> full_observers_;
+  std::vector<Observer*> bridge_observers_;
+  std::vector<Observer*> models_;
   uint64_t cycle_ = 0;
   uint64_t last_progress_ = 0;
+  uint64_t last_link_b_ = 0;
   bool reset_low_ = true;
   bool reset_event_pending_ = false;
   std::array<bool, kHosts> link_up_{};
@@ -269,6 +319,24 @@ class Env {
   std::array<std::array<ChannelRule, 5>, kHosts> host_out_rules_{};
   std::array<ChannelRule, 5> mem_rules_{};
   std::array<ChannelRule, 5> fw_rules_{};
+
+  // mirroring engine pins
+  MemRequestPins bridge_request_{};
+  MemResponsePins bridge_response_{};
+  MemRequestPins link_request_{};
+  MemResponsePins link_response_{};
+  ApbPins mirror_apb_pins_{};
+  bool mirror_apb_pready_ = false;
+  uint32_t mirror_apb_prdata_ = 0;
+  bool mirror_apb_pslverr_ = false;
+  bool mirror_link_up_ = true;
+  bool mirror_irq_ = false;
+  std::array<bool, 2> mirror_levels_seen_{true, false};
+  std::array<ChannelRule, 5> bridge_rules_{};
+  std::array<ChannelRule, 3> link_rules_{};
+  ChannelRule mirror_apb_rule_;
+  std::array<uint64_t, 5> bridge_serial_{};
+  std::array<uint64_t, 3> link_serial_{};
 
   // channel serials for the observer
   std::array<std::array<uint64_t, 5>, kHosts> host_in_serial_{};
