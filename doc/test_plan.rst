@@ -3,8 +3,9 @@ Glendive-NTB top-level test plan
 
 The top-level tests run the whole block in one C++ harness, built with Verilator or with the simulator's
 Verilator-compatible mode (see the tools folder). Four host models drive the inbound
-slaves, four host memories answer on the outbound masters, a fabric model serves the memory port, and an APB model
-programs the management file. Monitors on every channel check the AXI handshake rules and pass every completed
+slaves, four host memories answer on the outbound masters, a fabric model serves the memory port behind the
+mirroring engine, a link controller with its partner appliance serves the mirror link, and an APB model programs the
+management file. Monitors on every channel check the AXI handshake rules and pass every completed
 transfer to the reference model, which predicts memory images, records, faults and responses from the interface
 specification. A scoreboard in the harness checks the invariants of the block on its own, without the model.
 
@@ -40,9 +41,28 @@ Testbench
    * - Firmware model
      - AXI master on ``fw_*``, idle unless a test uses it.
    * - Testbench top
-     - ``gdv_tb_top`` joins the bridge and the drain sequencer. It keeps every port of the bridge under its own name,
-       joins the quiesce and status ports inside, and shows the quiesce request and acknowledge as outputs that the
-       harness only watches.
+     - ``gdv_tb_top`` joins the bridge, the drain sequencer and the mirroring engine. It keeps every port of the
+       bridge under its own name, except the memory port, which goes through the engine. The engine's fabric side is
+       ``mem_*``, so the fabric model sees it in place of the bridge. The bridge's own memory port is shown as
+       ``bmem_*`` outputs, and the quiesce request and acknowledge as outputs, all of which the harness only watches.
+   * - Bridge memory port
+     - The scoreboard and the reference model of the bridge take the bursts, the B responses and the reads on
+       ``bmem_*``, which is what the bridge sent and the response it got. With mirroring on, that B can differ from
+       the fabric's.
+   * - Link controller
+     - AXI write slave on ``link_*`` (64-bit address) that drives ``mirror_link_up``, high from reset. It keeps same-ID
+       order and answers every burst once, a uniform 160 to 426 cycles after its last W beat unless the test sets
+       other bounds, with random AWREADY and WREADY. A test can hold B of one ID or of every ID from a given cycle
+       until it releases them, fail or hold selected bursts, and drop and raise the link. A burst not answered when
+       the link drops, or taken while it is down, gets SLVERR 8 to 40 cycles after its last W beat or the drop,
+       whichever is later. Bits 63:52 of every link address must equal the MIRROR_BASE that the test set, and AWUSER
+       must be set.
+   * - Partner image
+     - Bytes of every OKAY link burst at its B, at the address with bits 63:52 cleared, so that it compares with the
+       fabric's protected image. A global reset clears the controller's outstanding bursts and keeps the image. A copy
+       is taken with the fabric's power-fail snapshot.
+   * - Mirror APB
+     - A third APB requester on the engine's ``mirror_apb_*`` port, with ``mirror_irq`` watched as a level.
    * - Power supply
      - Drives ``pwr_fail_n`` between clock edges, with warnings and pulses of a given number of cycles, including
        pulses that no clock edge sees.
@@ -55,7 +75,9 @@ Testbench
    * - Monitors
      - VALID held until READY and a stable payload while waiting, on every channel that the block drives. No VALID
        or READY output while ``rst_n`` is low. WLAST and RLAST on the beat that AxLEN gives. No B or R without an
-       outstanding request of that ID. Memory bursts are INCR with 64-byte beats and never cross 4 KiB.
+       outstanding request of that ID. Memory bursts are INCR with 64-byte beats and never cross 4 KiB. The same
+       rules hold on both sides of the mirroring engine, on the link port and on the engine's APB, and link BREADY is
+       high from the first cycle out of reset.
 
 Every random choice comes from the seed given with ``+seed=N``. The flops start from random values
 (``+verilator+rand+reset+2``), and assertions in the bound checkers are on.
@@ -98,7 +120,8 @@ Scoreboard checks
      - A read returns, for every byte, the value of the last write of the same host accepted before it, or the
        fabric's initial value. Tests never write bytes that a read in flight covers.
    * - Nothing left outstanding
-     - At the end every port is idle, and a final register read of each host is answered.
+     - At the end every port is idle, the link port included, and a final register read of each host is answered.
+       The hang check also fails a test whose link holds bursts with no B for the same number of cycles.
 
 Running and debugging
 ---------------------
@@ -391,7 +414,8 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
      - Each other host loses at most 5%
    * - perf_flush_latency
      - Outbound idle, GRP_COALESCE 0. Sixteen rounds of one write and a flush, once with FLUSH_REQ and once with
-       FLUSH_SYNC.
+       FLUSH_SYNC. The latency is taken from the B on the bridge's memory port, and the figure from the fabric's B is
+       reported beside it.
      - Record AW at most 20 cycles and FLUSH_SYNC R at most 12 cycles after the covered memory B
    * - perf_unaligned
      - All hosts write back-to-back 256-byte bursts at offset 0xC0, so every write takes two segments, over 50,000
@@ -500,6 +524,52 @@ exact log and its AW, the log B outcome, ``drain_done``, ``drain_ok``, the seque
 ``drain_irq``. At the snapshot the scoreboard checks that a clean drain holds every persistent write accepted before
 the drain point with an OKAY B, and that every flush the log shows completed with success has its group's earlier
 persistent writes in the snapshot.
+
+.. list-table:: Mirroring system tests
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - mirror_smoke
+     - MIRROR_BASE 0x5A3 and EN in OFF, then every host writes 256-byte and 40-byte bursts to its four persistent
+       windows, a plain write and a flush.
+     - SYNC read back. Every write OKAY and its bytes in both images, the plain one only in the local image, one
+       link burst per persistent memory burst at the partner address, the images equal, and MIRROR_MISSED,
+       MIRROR_HELD and MIRROR_STATUS zero.
+   * - perf_mirror_throughput
+     - Mirroring on, all hosts write back-to-back 256-byte bursts to random blocks of their own window, fabric and
+       partner B after 300 to 800 ns, measured over 200,000 cycles after 5,000 cycles of warm-up.
+     - Memory W utilization of at least 92%, MIRROR_HELD zero. Link W utilization and MIRROR_HELD reported.
+   * - perf_mirror_isolation
+     - As perf_mirror_throughput with MIRROR_TIMEOUT 0x40000, two runs with the same seed. In the second, the link
+       holds every B of ID 0 for 26,653 cycles (50 us), and the write bytes of hosts 1 to 3 are compared over that
+       window.
+     - Each other host loses at most 5%
+   * - drain_mirror_load
+     - Four hosts write back-to-back 256-byte bursts to fresh blocks with mirroring on, B after 300 to 800 ns, then
+       a power-fail drain and the release.
+     - Clean log with no error, ``drain_ok`` high, every write accepted before the drain point in both snapshots, and
+       the images equal at the end.
+   * - drain_mirror_hang
+     - Every link B held, MIRROR_TIMEOUT 6,000 and DRAIN_LIMIT 40,000, hosts 0 and 2 write groups 1 and 3, then
+       START. Afterwards the link is released and RESUME written.
+     - The quiesce is acknowledged, the writes get SLVERR, the log shows error pending for exactly those groups,
+       ``drain_ok`` is low, the engine is BROKEN with TIMEOUT and MISSED set, MIRROR_MISSED counts every failed burst
+       and ``mirror_irq`` is high. RESUME is taken once the owed B have returned.
+   * - mirror_host_link_down
+     - A host link drops for 50 cycles in mid-burst while that host and the others write with mirroring on.
+     - The cut write gets SLVERR, every burst that reached the engine is mirrored and answered, and the images equal.
+   * - mirror_reset_midtraffic
+     - Global reset with mirrored traffic and link bursts in flight, and accesses on the bridge and the engine's APB
+       in the first cycle after it. Then mirroring again with random traffic.
+     - The engine's reset values, OFF, and with mirroring back on every burst mirrored and the images equal.
+
+In the mirroring tests every persistent burst on the bridge memory port while the engine is in SYNC is paired with
+the next link burst, which must carry its ID, length, bytes and the partner address. Its B to the bridge must come
+after the fabric B and the link B, and be the fabric's error if there is one, otherwise SLVERR if the link B was not
+OKAY, otherwise OKAY.
 
 Cover points
 ------------

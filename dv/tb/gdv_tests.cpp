@@ -4,6 +4,7 @@
 #include <cmath>
 #include <cstdio>
 #include <functional>
+#include <map>
 
 #include "gdv_env.h"
 #include "gdv_test_util.h"
@@ -1527,8 +1528,13 @@ std::string test_perf_flush_latency(TestRun& run) {
   for (int host = 0; host < kHosts; ++host) env.host_memory[host]->aw_ready = 1.0;
   if (!env.error().empty()) return env.error();
 
+  // the target is taken at the bridge's own memory port, and the figure behind the mirroring engine is shown too
+  std::map<uint64_t, uint64_t> fabric_b;
+  env.fabric->on_b = [&](const MemWrite& write) { fabric_b[write.addr] = write.b_cycle; };
   uint64_t worst_record = 0;
   uint64_t worst_sync = 0;
+  uint64_t worst_record_fabric = 0;
+  uint64_t worst_sync_fabric = 0;
   for (int round = 0; round < 16; ++round) {
     // record path
     OpPtr write = env.host_write(0, 1, window_base(0, 0) + round * 256, random_bytes(env.random, 256));
@@ -1540,6 +1546,7 @@ std::string test_perf_flush_latency(TestRun& run) {
     const uint64_t aw_cycle = env.scoreboard.last_record_aw_cycle(0, 0);
     if (b_cycle == 0 || aw_cycle < b_cycle) return "record went out before the B of the write it covers";
     worst_record = std::max(worst_record, aw_cycle - b_cycle);
+    worst_record_fabric = std::max(worst_record_fabric, aw_cycle - fabric_b[window_xlat(0, 0) + round * 256]);
     env.run(20);
 
     // held read path
@@ -1549,11 +1556,17 @@ std::string test_perf_flush_latency(TestRun& run) {
     const uint64_t sync_b = env.scoreboard.host_write_b_cycle(0, synced->record);
     if (sync_b == 0 || sync->first_response_cycle < sync_b) return "FLUSH_SYNC answered before the B of its write";
     worst_sync = std::max(worst_sync, sync->first_response_cycle - sync_b);
+    worst_sync_fabric =
+        std::max(worst_sync_fabric, sync->first_response_cycle - fabric_b[window_xlat(0, 0) + 0x10000 + round * 256]);
     env.run(20);
   }
+  env.fabric->on_b = nullptr;
   run.figures.push_back("flush latency after the last covered B: record AW " + std::to_string(worst_record) +
                         " cycles (target <= 20), FLUSH_SYNC R " + std::to_string(worst_sync) +
                         " cycles (target <= 12)");
+  run.figures.push_back("flush latency after the fabric B of the last covered write: record AW " +
+                        std::to_string(worst_record_fabric) + " cycles, FLUSH_SYNC R " +
+                        std::to_string(worst_sync_fabric) + " cycles (no target)");
   std::string result = finish(env);
   if (!result.empty()) return result;
   if (worst_record > 20) return "record AW " + std::to_string(worst_record) + " cycles after the last covered B";
@@ -1599,7 +1612,8 @@ const std::vector<TestEntry>& all_tests() {
         {"perf_unaligned", test_perf_unaligned},
         {"perf_reads", test_perf_reads},
     };
-    for (const std::vector<TestEntry>* more : {&register_tests(), &limit_tests(), &directed_tests(), &drain_tests()})
+    for (const std::vector<TestEntry>* more :
+         {&register_tests(), &limit_tests(), &directed_tests(), &drain_tests(), &mirror_system_tests()})
       list.insert(list.end(), more->begin(), more->end());
     return list;
   }();

@@ -29,5 +29,6 @@ const std::vector<TestEntry>& register_tests();
 const std::vector<TestEntry>& limit_tests();
 const std::vector<TestEntry>& directed_tests();
 const std::vector<TestEntry>& drain_tests();
+const std::vector<TestEntry>& mirror_system_tests();
 
 }  // namespace gdv
