@@ -5,9 +5,7 @@ TOP_JOBS ?= $(if $(JOBS),$(JOBS),8)
 
 # the bridge with the drain sequencer (rtl/gdv.f takes in rtl/drain.f), the mirroring engine and their checkers,
 # joined by the testbench top
-TOP_FILE_LISTS ?= rtl/gdv.f $(wildcard rtl/mirror.f) dv/checkers/checkers.f
-# until the engine's units and file list are in, the top is its package and port list alone
-TOP_EXTRA_SOURCES ?= $(if $(wildcard rtl/mirror.f),,rtl/gdv_mirror_pkg.sv rtl/gdv_mirror.sv)
+TOP_FILE_LISTS ?= rtl/gdv.f rtl/mirror.f dv/checkers/checkers.f dv/checkers/mirror.f
 
 TB_SOURCES := $(wildcard dv/tb/*.cpp)
 TOP_MODEL ?= 1
@@ -23,7 +21,7 @@ endif
 # Verilate again only when the RTL, its file lists or the list of C++ sources changes. Edits to the harness
 # then rebuild just its own objects.
 TOP_SOURCE_LIST := $(TOP_OBJ)/sources.txt
-TOP_SOURCE_KEY := $(TB_SOURCES) $(MODEL_SOURCES) $(TB_DEFINES) $(TOP_FILE_LISTS) $(TOP_EXTRA_SOURCES)
+TOP_SOURCE_KEY := $(TB_SOURCES) $(MODEL_SOURCES) $(TB_DEFINES) $(TOP_FILE_LISTS)
 ifneq ($(filter top-build top-test,$(MAKECMDGOALS)),)
 $(shell mkdir -p $(TOP_OBJ) && (echo "$(TOP_SOURCE_KEY)" | cmp -s - $(TOP_SOURCE_LIST) || echo "$(TOP_SOURCE_KEY)" > $(TOP_SOURCE_LIST)))
 endif
@@ -31,7 +29,7 @@ endif
 VERILATOR ?= verilator
 TOP_VERILATE ?= $(VERILATOR)
 TOP_VFLAGS := --cc --exe -j $(TOP_JOBS) --assert --x-initial unique --x-assign unique -Wno-fatal \
-  $(addprefix -F ,$(TOP_FILE_LISTS)) $(TOP_EXTRA_SOURCES) dv/tb/gdv_tb_top.sv --top-module gdv_tb_top \
+  $(addprefix -F ,$(TOP_FILE_LISTS)) dv/tb/gdv_tb_top.sv --top-module gdv_tb_top \
   -CFLAGS "-std=c++17 -O1 $(TB_DEFINES) -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model"
 
 .PHONY: top-build top-test

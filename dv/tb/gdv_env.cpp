@@ -767,8 +767,8 @@ void Env::check_mirror_rules() {
   mirror_apb_rule_.check(apb_pins.psel, apb_pins.penable && mirror_apb_pready_, words, 2, cycle_, "mirror APB",
                          error_);
 
-  // BREADY rises in the first cycle out of reset, as on the memory port
-  if (cycles_since_reset_ > 4 && !link_pins.b_ready) fail("link BREADY low out of reset" + when);
+  // the engine synchronizes the release over two edges and raises BREADY from a flop after it
+  if (cycles_since_reset_ > 8 && !link_pins.b_ready) fail("link BREADY low out of reset" + when);
 }
 
 void Env::check_drain_rules() {

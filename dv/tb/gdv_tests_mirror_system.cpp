@@ -6,6 +6,7 @@
 #include <memory>
 
 #include "../../include/gdv_drain_regs.h"
+#include "../../include/gdv_mirror_regs.h"
 #include "gdv_env.h"
 #include "gdv_test_util.h"
 #include "gdv_tests.h"
@@ -22,29 +23,12 @@ std::string hex(uint64_t value) {
 
 std::string at(uint64_t cycle) { return " at cycle " + std::to_string(cycle); }
 
-// mirroring engine registers
-constexpr uint8_t kMirrorIdReg = 0x00;
-constexpr uint8_t kMirrorCtrl = 0x04;
-constexpr uint8_t kMirrorCmd = 0x08;
-constexpr uint8_t kMirrorStatus = 0x0C;
-constexpr uint8_t kMirrorIrqEn = 0x10;
-constexpr uint8_t kMirrorState = 0x14;
-constexpr uint8_t kMirrorBase = 0x18;
-constexpr uint8_t kMirrorTimeout = 0x1C;
-constexpr uint8_t kMirrorMissed = 0x20;
-constexpr uint8_t kMirrorHeld = 0x24;
+constexpr uint32_t kOff = GDV_MIRROR_STATE_OFF;
+constexpr uint32_t kSync = GDV_MIRROR_STATE_SYNC;
+constexpr uint32_t kBroken = GDV_MIRROR_STATE_BROKEN;
 
-constexpr uint32_t kMirrorId = 0x47444D01u;
-constexpr uint32_t kMirrorTimeoutReset = 0x100000u;
-constexpr uint32_t kStatusTimeout = 1u << 1;
-constexpr uint32_t kStatusMissed = 1u << 4;
-
-enum MirrorState : uint32_t { kOff = 0, kSync = 1, kBroken = 2 };
-
-uint32_t state_field(uint32_t value) { return value & 3; }
-bool link_up_field(uint32_t value) { return (value >> 2) & 1; }
-uint32_t outstanding_field(uint32_t value) { return (value >> 4) & 0x3FF; }
-uint32_t owed_field(uint32_t value) { return (value >> 16) & 0x3FF; }
+uint32_t state_field(uint32_t value) { return GDV_MIRROR_STATE_STATE(value); }
+bool link_up_field(uint32_t value) { return (value & GDV_MIRROR_STATE_LINK_UP) != 0; }
 
 const char* state_name(uint32_t state) {
   static const char* const names[] = {"OFF", "SYNC", "BROKEN", "3"};
@@ -62,28 +46,28 @@ void set_appliance_latency(Env& env) {
 }
 
 // partner base and timeout written in OFF, then EN, and SYNC read back
-std::string enable_mirror(Env& env, uint32_t base, uint32_t timeout = kMirrorTimeoutReset) {
+std::string enable_mirror(Env& env, uint32_t base, uint32_t timeout = GDV_MIRROR_TIMEOUT_RESET) {
   env.link->expected_base = base;
-  env.mirror_write(kMirrorBase, base);
-  env.mirror_write(kMirrorTimeout, timeout);
-  env.mirror_write(kMirrorCtrl, 1);
+  env.mirror_write(GDV_MIRROR_REG_BASE, base);
+  env.mirror_write(GDV_MIRROR_REG_TIMEOUT, timeout);
+  env.mirror_write(GDV_MIRROR_REG_CTRL, GDV_MIRROR_CTRL_EN);
   if (!env.error().empty()) return env.error();
-  const uint32_t state = env.mirror_read(kMirrorState);
+  const uint32_t state = env.mirror_read(GDV_MIRROR_REG_STATE);
   if (!env.error().empty()) return env.error();
   if (state_field(state) != kSync)
     return std::string("MIRROR_STATE reads ") + state_name(state) + " after EN with the link up, expected SYNC";
-  if (env.mirror_read(kMirrorCtrl) != 1 && env.error().empty()) return "MIRROR_CTRL does not read EN in SYNC";
+  if (env.mirror_read(GDV_MIRROR_REG_CTRL) != 1 && env.error().empty()) return "MIRROR_CTRL does not read EN in SYNC";
   return env.error();
 }
 
 // engine idle: no link burst outstanding or owed
 std::string check_engine_idle(Env& env, uint32_t expected_state) {
-  const uint32_t state = env.mirror_read(kMirrorState);
+  const uint32_t state = env.mirror_read(GDV_MIRROR_REG_STATE);
   if (!env.error().empty()) return env.error();
   if (state_field(state) != expected_state)
     return std::string("MIRROR_STATE reads ") + state_name(state) + ", expected " + state_name(expected_state);
   if (!link_up_field(state) && env.link->link_up()) return "MIRROR_STATE shows the link down while it is up";
-  if (outstanding_field(state) != 0 || owed_field(state) != 0)
+  if (GDV_MIRROR_STATE_OUTSTANDING(state) != 0 || GDV_MIRROR_STATE_OWED(state) != 0)
     return "MIRROR_STATE reads " + hex(state) + " with the ports idle, expected no outstanding or owed link burst";
   return {};
 }
@@ -308,7 +292,7 @@ std::string test_mirror_smoke(TestRun& run, Env& env) {
   for (int host = 0; host < kHosts; ++host) env.setup_group(host, 0, 0);
   if (!env.error().empty()) return env.error();
 
-  if (env.mirror_read(kMirrorIdReg) != kMirrorId && env.error().empty()) return "MIRROR_ID does not read 0x47444D01";
+  if (env.mirror_read(GDV_MIRROR_REG_ID) != GDV_MIRROR_ID && env.error().empty()) return "MIRROR_ID does not read 0x47444D01";
   std::string result = check_engine_idle(env, kOff);
   if (!result.empty()) return result;
   const uint32_t base = 0x5A3;
@@ -363,9 +347,9 @@ std::string test_mirror_smoke(TestRun& run, Env& env) {
     return std::to_string(check.answered) + " mirrored B checked of " + std::to_string(fabric_persistent);
   if (!(result = compare_images(env.fabric->image(), env.partner_image())).empty()) return result;
   if (!(result = check_engine_idle(env, kSync)).empty()) return result;
-  if (env.mirror_read(kMirrorMissed) != 0 && env.error().empty()) return "MIRROR_MISSED counted a write";
-  if (env.mirror_read(kMirrorHeld) != 0 && env.error().empty()) return "MIRROR_HELD counted with no overlap";
-  if (env.mirror_read(kMirrorStatus) != 0 && env.error().empty()) return "MIRROR_STATUS set with no break";
+  if (env.mirror_read(GDV_MIRROR_REG_MISSED) != 0 && env.error().empty()) return "MIRROR_MISSED counted a write";
+  if (env.mirror_read(GDV_MIRROR_REG_HELD) != 0 && env.error().empty()) return "MIRROR_HELD counted with no overlap";
+  if (env.mirror_read(GDV_MIRROR_REG_STATUS) != 0 && env.error().empty()) return "MIRROR_STATUS set with no break";
   run.figures.push_back("mirrored bursts " + std::to_string(check.mirrored) + ", link W beats " +
                         std::to_string(env.link->w_beats()));
   env.on_mem_write = nullptr;
@@ -430,9 +414,9 @@ MirrorStream mirror_stream(TestRun& run, uint64_t warmup, uint64_t cycles, uint6
     result.error = stuck(env, "streams did not drain");
     return result;
   }
-  result.held = env.mirror_read(kMirrorHeld);
+  result.held = env.mirror_read(GDV_MIRROR_REG_HELD);
   if (result.error.empty()) result.error = check_engine_idle(env, kSync);
-  if (result.error.empty() && env.mirror_read(kMirrorMissed) != 0) result.error = "MIRROR_MISSED counted a write";
+  if (result.error.empty() && env.mirror_read(GDV_MIRROR_REG_MISSED) != 0) result.error = "MIRROR_MISSED counted a write";
   if (result.error.empty() && check.answered != check.mirrored)
     result.error = std::to_string(check.answered) + " of " + std::to_string(check.mirrored) + " mirrored writes answered";
   if (!result.error.empty()) return result;
@@ -571,7 +555,7 @@ std::string test_drain_mirror_hang(TestRun& run, Env& env) {
   const uint32_t base = 0x0C4;
   const uint32_t timeout = 6000;
   if (!(result = enable_mirror(env, base, timeout)).empty()) return result;
-  env.mirror_write(kMirrorIrqEn, kStatusTimeout);
+  env.mirror_write(GDV_MIRROR_REG_IRQ_EN, GDV_MIRROR_STATUS_TIMEOUT);
 
   // hosts 0 and 2 write persistent groups 1 and 3 into the hung link
   uint64_t bursts = 0;
@@ -611,14 +595,14 @@ std::string test_drain_mirror_hang(TestRun& run, Env& env) {
     return "log error bits read " + hex(log[GDV_DRAIN_LOG_WORD_ERRORS]) + ", expected " + hex(errors);
 
   // the timeout broke the mirror and raised the interrupt
-  const uint32_t state = env.mirror_read(kMirrorState);
+  const uint32_t state = env.mirror_read(GDV_MIRROR_REG_STATE);
   if (state_field(state) != kBroken)
     return std::string("MIRROR_STATE reads ") + state_name(state) + " after the timeout, expected BROKEN";
-  const uint32_t status = env.mirror_read(kMirrorStatus);
-  if (!(status & kStatusTimeout)) return "MIRROR_STATUS reads " + hex(status) + " without TIMEOUT";
-  if (!(status & kStatusMissed)) return "MIRROR_STATUS reads " + hex(status) + " without MISSED";
+  const uint32_t status = env.mirror_read(GDV_MIRROR_REG_STATUS);
+  if (!(status & GDV_MIRROR_STATUS_TIMEOUT)) return "MIRROR_STATUS reads " + hex(status) + " without TIMEOUT";
+  if (!(status & GDV_MIRROR_STATUS_MISSED)) return "MIRROR_STATUS reads " + hex(status) + " without MISSED";
   if (!env.mirror_irq()) return "mirror_irq low with TIMEOUT and its enable set";
-  const uint32_t missed = env.mirror_read(kMirrorMissed);
+  const uint32_t missed = env.mirror_read(GDV_MIRROR_REG_MISSED);
   if (missed != bursts)
     return "MIRROR_MISSED reads " + std::to_string(missed) + " after " + std::to_string(bursts) +
            " mirrored bursts failed";
@@ -630,9 +614,9 @@ std::string test_drain_mirror_hang(TestRun& run, Env& env) {
   if (!env.run_until([&] { return env.link->idle(); }, 5000)) return stuck(env, "owed link B never returned");
   env.run(10);
   if (!(result = check_engine_idle(env, kBroken)).empty()) return result;
-  env.mirror_write(kMirrorCmd, 1);
+  env.mirror_write(GDV_MIRROR_REG_CMD, GDV_MIRROR_CMD_RESUME);
   if (!(result = check_engine_idle(env, kSync)).empty()) return result;
-  env.mirror_write(kMirrorStatus, 0x1F);
+  env.mirror_write(GDV_MIRROR_REG_STATUS, GDV_MIRROR_STATUS_MASK);
   env.run(2);
   if (env.mirror_irq()) return "mirror_irq high after MIRROR_STATUS was cleared";
   return finish(env);
@@ -694,7 +678,7 @@ std::string test_mirror_host_link_down(TestRun& run, Env& env) {
     return result;
   if (!(result = compare_images(env.fabric->image(), env.partner_image())).empty()) return result;
   if (!(result = check_engine_idle(env, kSync)).empty()) return result;
-  if (env.mirror_read(kMirrorMissed) != 0 && env.error().empty())
+  if (env.mirror_read(GDV_MIRROR_REG_MISSED) != 0 && env.error().empty())
     return "MIRROR_MISSED counted a write with the mirror link healthy";
   return finish(env);
 }
@@ -734,20 +718,20 @@ std::string test_mirror_reset_midtraffic(TestRun& run, Env& env) {
   first[0] = env.host_write(0, 0x12, window_base(0, 0) + 0x80, random_bytes(env.random, 32));
   for (int host = 1; host < kHosts; ++host) first[host] = env.reg_read(host, reg::kHostInfo, 0x11);
   ApbOpPtr apb = env.apb(reg::kApbHostBase + reg::kApbWinEn, false, 0);
-  ApbOpPtr control = env.mirror_apb_op(kMirrorCtrl, false, 0);
-  ApbOpPtr identity = env.mirror_apb_op(kMirrorIdReg, false, 0);
+  ApbOpPtr control = env.mirror_apb_op(GDV_MIRROR_REG_CTRL, false, 0);
+  ApbOpPtr identity = env.mirror_apb_op(GDV_MIRROR_REG_ID, false, 0);
   for (int host = 0; host < kHosts; ++host) {
     if (!env.wait_op(first[host], 2000)) return env.error();
   }
   if (!env.run_until([&] { return apb->done && identity->done; }, 200)) return "APB reads after reset never completed";
   if (apb->rdata != 0 || apb->slverr) return "WIN_EN of host 0 not back to zero after reset";
   if (control->slverr || control->rdata != 0) return "MIRROR_CTRL reads " + hex(control->rdata) + " after reset";
-  if (identity->slverr || identity->rdata != kMirrorId) return "MIRROR_ID reads " + hex(identity->rdata) + " after reset";
+  if (identity->slverr || identity->rdata != GDV_MIRROR_ID) return "MIRROR_ID reads " + hex(identity->rdata) + " after reset";
 
   // reset values of the engine
-  const std::pair<uint8_t, uint32_t> values[] = {{kMirrorStatus, 0}, {kMirrorIrqEn, 0},
-                                                 {kMirrorBase, 0},   {kMirrorTimeout, kMirrorTimeoutReset},
-                                                 {kMirrorMissed, 0}, {kMirrorHeld, 0}};
+  const std::pair<uint8_t, uint32_t> values[] = {{GDV_MIRROR_REG_STATUS, 0}, {GDV_MIRROR_REG_IRQ_EN, 0},
+                                                 {GDV_MIRROR_REG_BASE, 0},   {GDV_MIRROR_REG_TIMEOUT, GDV_MIRROR_TIMEOUT_RESET},
+                                                 {GDV_MIRROR_REG_MISSED, 0}, {GDV_MIRROR_REG_HELD, 0}};
   for (const auto& entry : values) {
     const uint32_t value = env.mirror_read(entry.first);
     if (!env.error().empty()) return env.error();
