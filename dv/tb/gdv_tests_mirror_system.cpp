@@ -140,7 +140,19 @@ class MirrorCheck {
   void link_b(const MemWrite& write) { link_[write.serial] = write; }
 
   void bridge_b(const MemWrite& write) {
-    if (!armed || !write.persistent) return;
+    if (!armed) return;
+    if (!write.persistent) {
+      auto local = fabric_.find(write.serial);
+      if (local == fabric_.end()) {
+        fail("bridge B" + at(write.b_cycle) + " for plain write to " + hex(write.addr) + " before its fabric B");
+      } else {
+        if (write.resp != local->second.resp)
+          fail("bridge B" + at(write.b_cycle) + " for plain write to " + hex(write.addr) +
+               " is not the fabric's response");
+        fabric_.erase(local);
+      }
+      return;
+    }
     auto pair = pairs_.find(write.serial);
     if (pair == pairs_.end()) {
       fail("bridge B" + at(write.b_cycle) + " for persistent write " + std::to_string(write.serial) + " to " +
