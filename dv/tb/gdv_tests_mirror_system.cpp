@@ -103,6 +103,7 @@ class MirrorCheck {
   // from a global reset on, until enabled again
   void reset() {
     armed = false;
+    mirrored = answered = 0;
     bridge_.clear();
     pairs_.clear();
     link_.clear();
@@ -572,17 +573,20 @@ std::string test_drain_mirror_hang(TestRun& run, Env& env) {
   // hosts 0 and 2 write persistent groups 1 and 3 into the hung link
   uint64_t bursts = 0;
   env.on_mem_write = [&](const MemWrite& write) { bursts += write.persistent; };
+  std::vector<MemWrite> answers;
+  auto answered = env.bridge_memory.on_b;
+  env.bridge_memory.on_b = [&](const MemWrite& write) {
+    if (answered) answered(write);
+    answers.push_back(write);
+  };
   env.link->hang(-1, env.cycle());
-  std::vector<OpPtr> hung;
   for (int chunk = 0; chunk < 6; ++chunk) {
-    hung.push_back(env.host_write(0, chunk % 4, window_base(0, 1) + 0x400 * chunk, random_bytes(env.random, 256)));
-    hung.push_back(env.host_write(2, chunk % 4, window_base(2, 3) + 0x400 * chunk, random_bytes(env.random, 128)));
+    env.host_write(0, chunk % 4, window_base(0, 1) + 0x400 * chunk, random_bytes(env.random, 256));
+    env.host_write(2, chunk % 4, window_base(2, 3) + 0x400 * chunk, random_bytes(env.random, 128));
   }
   env.run(300);
   if (!env.error().empty()) return env.error();
-  for (const OpPtr& op : hung) {
-    if (op->done) return "write to " + hex(op->addr) + " answered while the link is hung";
-  }
+  if (!answers.empty()) return "memory write to " + hex(answers.front().addr) + " answered while the link is hung";
 
   ApbOpPtr start = env.drain_command(GDV_DRAIN_CMD_START);
   if (!env.error().empty()) return env.error();
@@ -592,10 +596,19 @@ std::string test_drain_mirror_hang(TestRun& run, Env& env) {
   if (!env.drain.ack_seen || env.drain.ack_rise < request || env.drain.ack_rise - request >= setup.drain_limit)
     return "quiesce not acknowledged within DRAIN_LIMIT although MIRROR_TIMEOUT is below it";
   if (env.power_controller.ok_at_done) return "drain_ok high with writes of groups 1 and 3 failed by the mirror";
-  for (const OpPtr& op : hung) {
-    if (!op->done) return "hung write to " + hex(op->addr) + " not answered by the end of the drain";
-    if (op->bresp != Resp::slverr)
-      return "write to " + hex(op->addr) + " failed by the mirror timeout answered " + std::to_string(int(op->bresp));
+  env.bridge_memory.on_b = answered;
+
+  // every write failed by the first timeout, no earlier than it and within its bound
+  if (answers.size() != bursts)
+    return std::to_string(answers.size()) + " of " + std::to_string(bursts) + " hung writes answered by the drain";
+  uint64_t first_aw = ~uint64_t{0};
+  for (const MemWrite& write : answers) first_aw = std::min(first_aw, write.aw_cycle);
+  for (const MemWrite& write : answers) {
+    const std::string name = "memory write to " + hex(write.addr) + " answered" + at(write.b_cycle);
+    if (write.resp != Resp::slverr) return name + " with " + std::to_string(int(write.resp)) + ", expected SLVERR";
+    if (write.b_cycle <= first_aw + timeout) return name + ", before MIRROR_TIMEOUT ran out";
+    if (write.b_cycle > write.aw_cycle + timeout + env.fabric->b_latency_max + 16)
+      return name + ", later than MIRROR_TIMEOUT and the fabric latency allow";
   }
 
   const DrainLog log = env.read_drain_log(setup.log_addr);
