@@ -69,14 +69,42 @@ class Shot {
   uint64_t base() const { return base_; }
 
  private:
+  std::string measure_lead(int source);
+
   Env& env_;
   std::array<bool, kHosts> held_;
   uint64_t line_ = 0;
   uint64_t base_ = 0;
+  // cycles from a fabric B to the B on the bridge's memory port, behind the mirroring engine
+  int lead_ = -1;
 };
+
+// one held write released on a quiet port: the fabric's B and the bridge's B, so that later shots release the fabric
+// that much earlier
+std::string Shot::measure_lead(int source) {
+  held_[source] = true;
+  ++line_;
+  OpPtr write = env_.host_write(source, 1, window_base(source, 0) + 64 * (line_ % 4096), std::vector<uint8_t>(64, 0));
+  if (!quiet(env_)) return stuck(env_, "write ahead of the shots not answered");
+  env_.run(kLandCycles);
+  uint64_t fabric_b = 0;
+  env_.fabric->on_b = [&](const MemWrite& done) { fabric_b = done.b_cycle; };
+  held_[source] = false;
+  const bool answered =
+      env_.run_until([&] { return env_.scoreboard.host_write_b_cycle(source, write->record) != 0; }, 1000);
+  env_.fabric->on_b = nullptr;
+  if (!answered || fabric_b == 0) return stuck(env_, "memory B of the write ahead of the shots never came");
+  lead_ = static_cast<int>(env_.scoreboard.host_write_b_cycle(source, write->record) - fabric_b);
+  return {};
+}
 
 std::string Shot::fire(std::vector<Part>& parts) {
   if (!quiet(env_)) return stuck(env_, "ports busy before the shot");
+  for (const Part& part : parts) {
+    if (!part.held || lead_ >= 0) continue;
+    const std::string error = measure_lead(part.source);
+    if (!error.empty()) return error;
+  }
 
   // held writes wait for the B of the memory write ahead of them
   for (Part& part : parts) {
@@ -94,19 +122,23 @@ std::string Shot::fire(std::vector<Part>& parts) {
   if (!quiet(env_)) return stuck(env_, "held register writes not answered");
   env_.run(kLandCycles);
 
+  // a held write's fabric B is released lead_ cycles ahead, so that the bridge sees it in cycle `at`
+  const int lead = std::max(lead_, 0);
   int first = parts.front().at;
   int last = first;
   for (const Part& part : parts) {
-    first = std::min(first, part.at);
+    first = std::min(first, part.held ? part.at - lead : part.at);
     last = std::max(last, part.at);
   }
   base_ = env_.cycle() - first;
   for (int cycle = first; cycle <= last; ++cycle) {
     for (Part& part : parts) {
-      if (part.at != cycle) continue;
       if (part.held) {
-        held_[part.source] = false;
-      } else if (part.source == kApb) {
+        if (part.at - lead == cycle) held_[part.source] = false;
+        continue;
+      }
+      if (part.at != cycle) continue;
+      if (part.source == kApb) {
         part.apb = env_.apb(static_cast<uint16_t>(part.addr), true, part.value);
       } else {
         part.op = env_.reg_write(part.source, part.addr, part.value, 0x50 + part.source);
