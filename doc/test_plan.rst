@@ -314,7 +314,9 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
        to 24 cycles after them. The ordering point takes the host writes one per cycle, so SPAD[3] ends with the
        value of one host until the APB write lands with or after the last of them, and with the APB value from then
        on, with a single switch. The landing of a free host write, and of one queued behind a memory write with its B
-       held and 0, 1 or 2 scratchpad writes, is then measured against APB. Three hosts held that way and released in
+       held and 0, 1 or 2 scratchpad writes, is then measured against APB. The fabric releases a held B early by
+       the mirroring engine's B latency, measured once on a quiet port, so that the bridge sees it in the planned
+       cycle. Three hosts held that way and released in
        consecutive cycles, and a fourth issued freely, land in one cycle together with APB (five sources), in three
        assignments of the roles. Every host and APB must read the value of the last write to land, with host 0, 1,
        2, 3 and APB applied in that order within one cycle, and five scratchpads written in that cycle each keep
