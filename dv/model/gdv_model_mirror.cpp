@@ -54,8 +54,8 @@ void MirrorModel::fail(uint64_t cycle, const std::string& what) {
 }
 
 std::string MirrorModel::describe(const MirrorWrite& write) const {
-  return "write " + std::to_string(write.index) + " (ID " + std::to_string(write.awid) + ", " + hex(write.addr) +
-         ", " + treatment_name(write.treatment) + ")";
+  return "write " + std::to_string(write.index) + " (ID " + std::to_string(write.awid) + ", " + hex(write.addr) + ", " +
+         treatment_name(write.treatment) + ")";
 }
 
 MirrorWrite* MirrorModel::find(uint64_t index) {
@@ -73,6 +73,13 @@ const MirrorWrite* MirrorModel::last_write_to(uint64_t addr) const {
   if (found == local_last_.end()) return nullptr;
   const uint64_t entry = found->second[addr % kMemBeatBytes];
   return entry ? write(entry - 1) : nullptr;
+}
+
+const MirrorWrite* MirrorModel::latest_write(uint64_t addr, uint32_t awid) const {
+  for (auto write = writes_.rbegin(); write != writes_.rend(); ++write) {
+    if (write->addr == addr && write->awid == awid) return &*write;
+  }
+  return nullptr;
 }
 
 bool MirrorModel::byte_of(const MirrorWrite& write, uint64_t addr, uint8_t& value) const {
@@ -285,8 +292,8 @@ void MirrorModel::drain_fabric_w() {
     if (strict_ && event.cycle < write->fabric_aw)
       fail(event.cycle, "fabric W beat offered before the AW of " + describe(*write));
     if (beat >= static_cast<int>(write->beats.size())) {
-      fail(event.cycle, "fabric W beat " + std::to_string(beat) + " of " + describe(*write) +
-                            " before the bridge gave it");
+      fail(event.cycle,
+           "fabric W beat " + std::to_string(beat) + " of " + describe(*write) + " before the bridge gave it");
     } else {
       const MemWEvent& source = write->beats[beat];
       if (source.data != event.data || source.strb != event.strb)
@@ -394,10 +401,12 @@ void MirrorModel::drain_link_w() {
     if (!write) return;
     early_link_w_.pop_front();
     const int beat = write->link_beats++;
+    if (beat == 0) write->link_first_w = event.cycle;
     if (strict_ && event.cycle < write->link_aw)
       fail(event.cycle, "link W beat offered before the AW of " + describe(*write));
     if (beat >= static_cast<int>(write->beats.size())) {
-      fail(event.cycle, "link W beat " + std::to_string(beat) + " of " + describe(*write) + " before the bridge gave it");
+      fail(event.cycle,
+           "link W beat " + std::to_string(beat) + " of " + describe(*write) + " before the bridge gave it");
     } else {
       const MemWEvent& source = write->beats[beat];
       if (source.data != event.data || source.strb != event.strb)
@@ -585,7 +594,8 @@ void MirrorModel::match_link(uint64_t cycle, bool& link_err, std::array<bool, kM
     const uint64_t index = link_b_writes_.front();
     link_b_.pop_front();
     link_b_writes_.pop_front();
-    if (event.cycle + 1 != cycle) fail(cycle, "model matched the link B of cycle " + std::to_string(event.cycle) + " late");
+    if (event.cycle + 1 != cycle)
+      fail(cycle, "model matched the link B of cycle " + std::to_string(event.cycle) + " late");
     if (regs_.outstanding_high) --regs_.outstanding_high;
     const int id = static_cast<int>(event.id & 3);
     MirrorWrite* write = find(index);
@@ -658,7 +668,8 @@ void MirrorModel::bridge_b(const BEvent& event, bool& missed) {
   write->bridge_b = cycle;
   write->bridge_resp = event.resp;
   last_bridge_b_[id] = cycle;
-  if (event.id != write->awid) fail(cycle, "B to the bridge with ID " + std::to_string(event.id) + " for " + describe(*write));
+  if (event.id != write->awid)
+    fail(cycle, "B to the bridge with ID " + std::to_string(event.id) + " for " + describe(*write));
 
   // complete only once the fabric B and, when mirrored, the link B or the failure are in
   if (write->fabric_b == kNoCycle || write->fabric_b >= cycle) {
@@ -672,12 +683,12 @@ void MirrorModel::bridge_b(const BEvent& event, bool& missed) {
 
   const Resp expected = predict_resp(*write, missed);
   if (event.resp != expected) {
-    fail(cycle, "B " + std::string(resp_name(event.resp)) + " to the bridge for " + describe(*write) + ", expected " +
-                    resp_name(expected) + " (fabric " + resp_name(write->fabric_resp) +
-                    (write->mirrored() ? std::string(", link ") +
-                                             (write->failed ? "failed" : resp_name(write->link_resp))
-                                       : std::string()) +
-                    ")");
+    fail(cycle,
+         "B " + std::string(resp_name(event.resp)) + " to the bridge for " + describe(*write) + ", expected " +
+             resp_name(expected) + " (fabric " + resp_name(write->fabric_resp) +
+             (write->mirrored() ? std::string(", link ") + (write->failed ? "failed" : resp_name(write->link_resp))
+                                : std::string()) +
+             ")");
   }
   write->missed = missed;
   if (missed) {
@@ -726,7 +737,8 @@ void MirrorModel::leave(MirrorWrite& write, uint64_t cycle, MirrorState after_br
   any_left_ = true;
   if (strict_) {
     for (const MemWEvent& beat : write.beats) {
-      if (beat.cycle < cycle) fail(beat.cycle, "bridge W beat of " + describe(write) + " taken before its AW left the check");
+      if (beat.cycle < cycle)
+        fail(beat.cycle, "bridge W beat of " + describe(write) + " taken before its AW left the check");
     }
   }
   last_leave_cycle_ = cycle;
@@ -745,13 +757,14 @@ void MirrorModel::leave(MirrorWrite& write, uint64_t cycle, MirrorState after_br
 
   if (write.mirrored()) {
     for (const MirrorWrite* other : overlaps(write, cycle)) {
-      fail(cycle, describe(write) + " left the check mirrored while " + describe(*other) +
-                      " to its block was outstanding");
+      fail(cycle,
+           describe(write) + " left the check mirrored while " + describe(*other) + " to its block was outstanding");
     }
   }
 
   ring_[write.id].push_back(write.index);
-  if (ring_[write.id].size() > kMirrorRingSlots) fail(cycle, "more than 128 writes of ID " + std::to_string(write.id) + " outstanding");
+  if (ring_[write.id].size() > kMirrorRingSlots)
+    fail(cycle, "more than 128 writes of ID " + std::to_string(write.id) + " outstanding");
   if (write.persistent) {
     table_[write.block()].push_back(write.index);
     ++table_count_;
@@ -838,11 +851,10 @@ void MirrorModel::apb(const ApbEvent& event, MirrorState& next, uint32_t& cleare
       const uint32_t owed_high = (high >> mirror_reg::kOwedShift) & mirror_reg::kCountMask;
       if (!fixed_ok || !spare_ok || outstanding < out_low || outstanding > out_high || owed < owed_low ||
           owed > owed_high) {
-        fail(cycle, "MIRROR_STATE read " + hex(event.rdata) + ", expected state " +
-                        std::to_string(low & 3) + ", link up " + std::to_string((low >> 2) & 1) + ", outstanding " +
-                        std::to_string(out_low) + (out_high != out_low ? "-" + std::to_string(out_high) : "") +
-                        ", owed " + std::to_string(owed_low) +
-                        (owed_high != owed_low ? "-" + std::to_string(owed_high) : ""));
+        fail(cycle, "MIRROR_STATE read " + hex(event.rdata) + ", expected state " + std::to_string(low & 3) +
+                        ", link up " + std::to_string((low >> 2) & 1) + ", outstanding " + std::to_string(out_low) +
+                        (out_high != out_low ? "-" + std::to_string(out_high) : "") + ", owed " +
+                        std::to_string(owed_low) + (owed_high != owed_low ? "-" + std::to_string(owed_high) : ""));
       }
       return;
     }
@@ -868,8 +880,7 @@ void MirrorModel::apb(const ApbEvent& event, MirrorState& next, uint32_t& cleare
         if ((data & mirror_reg::kEn) && now.state == MirrorState::off) refuse[reading] = !link_up || busy;
         break;
       case mirror_reg::kCmd:
-        if (data & mirror_reg::kResume)
-          refuse[reading] = now.state != MirrorState::broken || !link_up || busy;
+        if (data & mirror_reg::kResume) refuse[reading] = now.state != MirrorState::broken || !link_up || busy;
         break;
       case mirror_reg::kBase:
       case mirror_reg::kTimeout:
@@ -1025,8 +1036,7 @@ void MirrorModel::check_partner(const PersistImage& partner, uint64_t cycle) {
     }
     if (!allowed) {
       fail(cycle, "partner byte " + hex(entry.first) + (present ? " is " + hex(value) : std::string(" is absent")) +
-                      ", expected " +
-                      (history.base_present ? hex(history.base_value) : std::string("absent")) +
+                      ", expected " + (history.base_present ? hex(history.base_value) : std::string("absent")) +
                       (history.chain.empty() ? std::string() : " or a later link write"));
       return;
     }
@@ -1059,8 +1069,8 @@ void MirrorModel::check_images(const PersistImage& local, const PersistImage& pa
       if (!local_present || !partner_present || local_value != expected || partner_value != expected) {
         fail(cycle, "copies differ at " + hex(addr) + ": local " +
                         (local_present ? hex(local_value) : std::string("absent")) + ", partner " +
-                        (partner_present ? hex(partner_value) : std::string("absent")) + ", last " +
-                        describe(*last) + " wrote " + hex(expected));
+                        (partner_present ? hex(partner_value) : std::string("absent")) + ", last " + describe(*last) +
+                        " wrote " + hex(expected));
         return;
       }
     }

@@ -88,6 +88,7 @@ struct MirrorWrite {
   uint64_t link_aw = kNoCycle;
   uint64_t link_serial = 0;
   int link_beats = 0;
+  uint64_t link_first_w = kNoCycle;
   uint64_t link_last_w = kNoCycle;
   uint64_t link_b = kNoCycle;
   uint64_t link_match = kNoCycle;
@@ -211,6 +212,9 @@ class MirrorModel : public Observer {
   const std::vector<MirrorExpiry>& expiries() const { return expiries_; }
   const MirrorWrite* write(uint64_t index) const;
   const MirrorWrite* last_write_to(uint64_t addr) const;
+  // the latest write of the AWID whose burst starts at the memory address, or null
+  const MirrorWrite* latest_write(uint64_t addr, uint32_t awid) const;
+  const std::deque<MirrorWrite>& writes() const { return writes_; }
   uint64_t writes_seen() const { return next_index_; }
   // the cycle in which the model predicts the ID's oldest waiting write to time out, or kNoCycle
   uint64_t expiry_due(int id) const;

@@ -79,17 +79,18 @@ class Bench {
     });
     for (int beat = 0; beat < plan.beats; ++beat) {
       at(plan.leave + beat, kRankBridgeW, [this, plan, beat] { model.on_bmem_w(w(plan, beat, plan.leave + beat)); });
-      at(plan.leave + 1 + beat, kRankFabricW, [this, plan, beat] { model.on_mem_w(w(plan, beat, plan.leave + 1 + beat)); });
+      at(plan.leave + 1 + beat, kRankFabricW,
+         [this, plan, beat] { model.on_mem_w(w(plan, beat, plan.leave + 1 + beat)); });
     }
-    at(plan.leave + 1, kRankFabricAw, [this, plan] {
-      model.on_mem_aw(address(plan.leave + 1, plan, plan.addr, fabric_serial_++));
-    });
+    at(plan.leave + 1, kRankFabricAw,
+       [this, plan] { model.on_mem_aw(address(plan.leave + 1, plan, plan.addr, fabric_serial_++)); });
     if (plan.link_aw != kNone) {
       at(plan.link_aw, kRankLinkAw, [this, plan, base] {
         model.on_link_aw(address(plan.link_aw, plan, (base << 52) | plan.addr, link_serial_++));
       });
       for (int beat = 0; beat < plan.beats; ++beat)
-        at(plan.link_aw + beat, kRankLinkW, [this, plan, beat] { model.on_link_w(w(plan, beat, plan.link_aw + beat)); });
+        at(plan.link_aw + beat, kRankLinkW,
+           [this, plan, beat] { model.on_link_w(w(plan, beat, plan.link_aw + beat)); });
     }
     if (plan.fabric_b != kNone)
       at(plan.fabric_b, kRankFabricB, [this, plan] { model.on_mem_b(b(plan.fabric_b, plan.id, plan.fabric_resp)); });
@@ -477,17 +478,22 @@ void interrupt(Bench& bench, uint64_t rise) {
 std::vector<Case> cases() {
   std::vector<Case> list;
 
-  list.push_back({"plain write in OFF", false, [](Bench& b) {
+  list.push_back({"plain write in OFF", false,
+                  [](Bench& b) {
                     b.write(plain(0, 0x1000, 10, 40));
                     b.run(50);
-                  }, nullptr});
-  list.push_back({"plain write answered with an error the fabric did not give", true, [](Bench& b) {
+                  },
+                  nullptr});
+  list.push_back({"plain write answered with an error the fabric did not give", true,
+                  [](Bench& b) {
                     Plan write = plain(0, 0x1000, 10, 40);
                     write.bridge_resp = Resp::slverr;
                     b.write(write);
                     b.run(50);
-                  }, nullptr});
-  list.push_back({"reset values", false, [](Bench& b) {
+                  },
+                  nullptr});
+  list.push_back({"reset values", false,
+                  [](Bench& b) {
                     b.reg_read(6, mreg::kId, mreg::kBlockId);
                     b.reg_read(7, mreg::kCtrl, 0);
                     b.reg_read(8, mreg::kCmd, 0);
@@ -499,48 +505,60 @@ std::vector<Case> cases() {
                     b.reg_read(14, mreg::kMissed, 0);
                     b.reg_read(15, mreg::kHeld, 0);
                     b.run(20);
-                  }, nullptr});
-  list.push_back({"wrong MIRROR_TIMEOUT reset value", true, [](Bench& b) {
+                  },
+                  nullptr});
+  list.push_back({"wrong MIRROR_TIMEOUT reset value", true,
+                  [](Bench& b) {
                     b.reg_read(6, mreg::kTimeout, 0);
                     b.run(20);
-                  }, nullptr});
+                  },
+                  nullptr});
 
-  list.push_back({"mirrored write with its partner address", false, [](Bench& b) {
+  list.push_back({"mirrored write with its partner address", false,
+                  [](Bench& b) {
                     b.reg_write(6, mreg::kBase, 0x5);
                     b.base(0x5);
                     b.reg_write(8, mreg::kCtrl, mreg::kEn);
                     b.write(mirrored(0, 0x1000, 10, 40, 50));
                     b.reg_read(30, mreg::kState, state_word(MirrorState::sync, true, 1, 0));
                     b.run(60);
-                  }, [](const MirrorModel& m) { return expect(m.stats().mirrored == 1, "not mirrored"); }});
-  list.push_back({"link AW without MIRROR_BASE", true, [](Bench& b) {
+                  },
+                  [](const MirrorModel& m) { return expect(m.stats().mirrored == 1, "not mirrored"); }});
+  list.push_back({"link AW without MIRROR_BASE", true,
+                  [](Bench& b) {
                     b.reg_write(6, mreg::kBase, 0x5);
                     b.reg_write(8, mreg::kCtrl, mreg::kEn);
                     b.write(mirrored(0, 0x1000, 10, 40, 50));
                     b.run(60);
-                  }, nullptr});
-  list.push_back({"OKAY to the bridge before the link B", true, [](Bench& b) {
+                  },
+                  nullptr});
+  list.push_back({"OKAY to the bridge before the link B", true,
+                  [](Bench& b) {
                     b.reg_write(8, mreg::kCtrl, mreg::kEn);
                     Plan write = mirrored(0, 0x1000, 10, 40, 50);
                     write.bridge_b = 45;
                     b.write(write);
                     b.run(60);
-                  }, nullptr});
-  list.push_back({"mirrored write never sent on the link", true, [](Bench& b) {
+                  },
+                  nullptr});
+  list.push_back({"mirrored write never sent on the link", true,
+                  [](Bench& b) {
                     b.reg_write(8, mreg::kCtrl, mreg::kEn);
                     b.write(plain(0, 0x1000, 10, 40));
                     b.run(60);
-                  }, nullptr});
+                  },
+                  nullptr});
 
-  list.push_back({"treatment fixed by the state of the leave cycle", false,
-                  [](Bench& b) { treatment_at_exit(b, false); },
-                  [](const MirrorModel& m) {
-                    return expect(m.stats().plain == 1 && m.stats().mirrored == 1, "treatments not plain then mirrored");
-                  }});
+  list.push_back(
+      {"treatment fixed by the state of the leave cycle", false, [](Bench& b) { treatment_at_exit(b, false); },
+       [](const MirrorModel& m) {
+         return expect(m.stats().plain == 1 && m.stats().mirrored == 1, "treatments not plain then mirrored");
+       }});
   list.push_back({"write leaving with the EN write sent on the link", true,
                   [](Bench& b) { treatment_at_exit(b, true); }, nullptr});
 
-  list.push_back({"B table: fabric errors pass, copies counted", false, [](Bench& b) {
+  list.push_back({"B table: fabric errors pass, copies counted", false,
+                  [](Bench& b) {
                     b.reg_write(8, mreg::kCtrl, mreg::kEn);
                     Plan first = mirrored(0, 0x1000, 10, 40, 44, 1);
                     first.fabric_resp = first.bridge_resp = Resp::slverr;
@@ -556,15 +574,19 @@ std::vector<Case> cases() {
                     b.reg_read(61, mreg::kStatus, mreg::kMissedBit);
                     b.reg_read(62, mreg::kState, state_word(MirrorState::sync, true, 0, 0));
                     b.run(70);
-                  }, nullptr});
-  list.push_back({"B table: OKAY for a fabric error", true, [](Bench& b) {
+                  },
+                  nullptr});
+  list.push_back({"B table: OKAY for a fabric error", true,
+                  [](Bench& b) {
                     b.reg_write(8, mreg::kCtrl, mreg::kEn);
                     Plan first = mirrored(0, 0x1000, 10, 40, 44, 1);
                     first.fabric_resp = Resp::slverr;
                     b.write(first);
                     b.run(70);
-                  }, nullptr});
-  list.push_back({"B table: link SLVERR breaks and answers SLVERR", false, [](Bench& b) {
+                  },
+                  nullptr});
+  list.push_back({"B table: link SLVERR breaks and answers SLVERR", false,
+                  [](Bench& b) {
                     b.reg_write(8, mreg::kCtrl, mreg::kEn);
                     Plan write = mirrored(0, 0x1000, 10, 40, 50);
                     write.link_resp = write.bridge_resp = Resp::slverr;
@@ -573,10 +595,11 @@ std::vector<Case> cases() {
                     b.reg_read(56, mreg::kStatus, mreg::kLinkErr | mreg::kMissedBit);
                     b.reg_read(57, mreg::kState, state_word(MirrorState::broken, true, 0, 0));
                     b.run(60);
-                  }, [](const MirrorModel& m) {
-                    return expect(m.breaks().size() == 1 && m.breaks()[0].causes == mreg::kLinkErr &&
-                                      m.breaks()[0].cycle == 51,
-                                  "no LINK_ERR break in cycle 51");
+                  },
+                  [](const MirrorModel& m) {
+                    return expect(
+                        m.breaks().size() == 1 && m.breaks()[0].causes == mreg::kLinkErr && m.breaks()[0].cycle == 51,
+                        "no LINK_ERR break in cycle 51");
                   }});
 
   list.push_back({"timeout break with the link B in the break cycle", false,
@@ -589,7 +612,8 @@ std::vector<Case> cases() {
                   [](const MirrorModel& m) { return break_with_b_check(m, false); }});
   list.push_back({"link-down break: matched write answered SLVERR", true,
                   [](Bench& b) { break_with_b(b, false, Resp::slverr); }, nullptr});
-  list.push_back({"owed B counted as a match", true, [](Bench& b) {
+  list.push_back({"owed B counted as a match", true,
+                  [](Bench& b) {
                     // without the owed drop the second write would take the late B as its own
                     b.model.set_strict_timing(false);
                     b.reg_write(6, mreg::kTimeout, 20);
@@ -601,16 +625,17 @@ std::vector<Case> cases() {
                     b.write(first);
                     b.write(second);
                     b.run(60);
-                  }, nullptr});
+                  },
+                  nullptr});
 
-  list.push_back({"timeout in OFF: stale, state kept, EN refused while owed", false, timeout_off,
-                  [](const MirrorModel& m) {
-                    if (m.expiries().size() != 1) return std::string("expected one expiry");
-                    return expect(m.expiries()[0].state == MirrorState::off && m.expiries()[0].cycle == 33 &&
-                                      m.breaks().empty(),
-                                  "expiry not in OFF at cycle 33, or a break");
-                  }});
-  list.push_back({"no timeout can happen in BROKEN", false, [](Bench& b) {
+  list.push_back(
+      {"timeout in OFF: stale, state kept, EN refused while owed", false, timeout_off, [](const MirrorModel& m) {
+         if (m.expiries().size() != 1) return std::string("expected one expiry");
+         return expect(m.expiries()[0].state == MirrorState::off && m.expiries()[0].cycle == 33 && m.breaks().empty(),
+                       "expiry not in OFF at cycle 33, or a break");
+       }});
+  list.push_back({"no timeout can happen in BROKEN", false,
+                  [](Bench& b) {
                     b.reg_write(6, mreg::kTimeout, 20);
                     b.reg_write(8, mreg::kCtrl, mreg::kEn);
                     b.link_level(14, false);
@@ -620,23 +645,28 @@ std::vector<Case> cases() {
                     b.write(write);
                     b.link_b(30, 0, Resp::slverr);
                     b.run(60);
-                  }, [](const MirrorModel& m) {
+                  },
+                  [](const MirrorModel& m) {
                     return expect(m.expiries().empty() && m.breaks().size() == 1 && m.breaks()[0].cycle == 15,
                                   "expected one link-down break in 15 and no expiry");
                   }});
   list.push_back({"refusal rules of EN, RESUME and the configuration", false, refusals, nullptr});
-  list.push_back({"RESUME accepted in SYNC", true, [](Bench& b) {
+  list.push_back({"RESUME accepted in SYNC", true,
+                  [](Bench& b) {
                     b.reg_write(8, mreg::kCtrl, mreg::kEn);
                     b.reg_write(10, mreg::kCmd, mreg::kResume);
                     b.run(20);
-                  }, nullptr});
-  list.push_back({"MIRROR_BASE taken with a link burst outstanding", true, [](Bench& b) {
+                  },
+                  nullptr});
+  list.push_back({"MIRROR_BASE taken with a link burst outstanding", true,
+                  [](Bench& b) {
                     b.reg_write(8, mreg::kCtrl, mreg::kEn);
                     b.write(mirrored(0, 0x1000, 10, 20, 40));
                     b.reg_write(25, mreg::kCtrl, 0);
                     b.reg_write(30, mreg::kBase, 1);
                     b.run(60);
-                  }, nullptr});
+                  },
+                  nullptr});
   list.push_back({"EN with the last link B in the cycle before, accepted", false,
                   [](Bench& b) { en_at_boundary(b, false); }, nullptr});
   list.push_back({"EN with the last link B in the cycle before, refused", false,
@@ -652,10 +682,10 @@ std::vector<Case> cases() {
                   [](const MirrorModel& m) { return expect(m.stats().held_cycles == 22, "held cycles"); }});
   list.push_back({"overlap released one cycle early", true, [](Bench& b) { overlap(b, 34, 21); }, nullptr});
   list.push_back({"overlap released one cycle late", true, [](Bench& b) { overlap(b, 36, 23); }, nullptr});
-  list.push_back({"entry freed in the stage 1 compare cycle", false,
-                  [](Bench& b) { free_in_compare(b, 24, 25, 0); }, nullptr});
-  list.push_back({"entry freed in the first stage 2 cycle", false,
-                  [](Bench& b) { free_in_compare(b, 25, 26, 1); }, nullptr});
+  list.push_back(
+      {"entry freed in the stage 1 compare cycle", false, [](Bench& b) { free_in_compare(b, 24, 25, 0); }, nullptr});
+  list.push_back(
+      {"entry freed in the first stage 2 cycle", false, [](Bench& b) { free_in_compare(b, 25, 26, 1); }, nullptr});
   list.push_back({"entry freed in the first stage 2 cycle, not held", true,
                   [](Bench& b) { free_in_compare(b, 25, 25, 0); }, nullptr});
   list.push_back({"EN with a plain persistent write outstanding holds the mirrored one", false,
@@ -666,17 +696,18 @@ std::vector<Case> cases() {
 
   list.push_back({"broken write answered SLVERR after RESUME", false,
                   [](Bench& b) { broken_then_resume(b, Resp::slverr); }, nullptr});
-  list.push_back({"broken write answered OKAY after RESUME", true,
-                  [](Bench& b) { broken_then_resume(b, Resp::okay); }, nullptr});
+  list.push_back(
+      {"broken write answered OKAY after RESUME", true, [](Bench& b) { broken_then_resume(b, Resp::okay); }, nullptr});
 
   list.push_back({"copies equal after a mirrored write", false, [](Bench& b) { copies(b, 0, false); }, nullptr});
   list.push_back({"partner copy differs", true, [](Bench& b) { copies(b, 1, false); }, nullptr});
   list.push_back({"local copy differs", true, [](Bench& b) { copies(b, 2, false); }, nullptr});
-  list.push_back({"partner copy missing at a snapshot after the OKAY", true, [](Bench& b) { copies(b, 3, true); },
-                  nullptr});
-  list.push_back({"partner copy absent at a snapshot before the link B", false,
-                  [](Bench& b) { copies(b, 3, false); }, nullptr});
-  list.push_back({"unmirrored last write leaves the copies unchecked", false, [](Bench& b) {
+  list.push_back(
+      {"partner copy missing at a snapshot after the OKAY", true, [](Bench& b) { copies(b, 3, true); }, nullptr});
+  list.push_back(
+      {"partner copy absent at a snapshot before the link B", false, [](Bench& b) { copies(b, 3, false); }, nullptr});
+  list.push_back({"unmirrored last write leaves the copies unchecked", false,
+                  [](Bench& b) {
                     b.reg_write(8, mreg::kCtrl, mreg::kEn);
                     b.write(mirrored(0, 0x1000, 10, 20, 22, 1));
                     b.reg_write(30, mreg::kCtrl, 0);
@@ -689,7 +720,8 @@ std::vector<Case> cases() {
                       partner.write(0x1000 + byte, beat_data(1, 0)[byte], 0);
                     }
                     b.model.check_images(local, partner, 60);
-                  }, [](const MirrorModel& m) {
+                  },
+                  [](const MirrorModel& m) {
                     return expect(m.stats().bytes_compared == 0, "bytes compared behind an unmirrored write");
                   }});
 
