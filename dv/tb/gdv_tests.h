@@ -30,5 +30,6 @@ const std::vector<TestEntry>& limit_tests();
 const std::vector<TestEntry>& directed_tests();
 const std::vector<TestEntry>& drain_tests();
 const std::vector<TestEntry>& mirror_system_tests();
+const std::vector<TestEntry>& mirror_tests();
 
 }  // namespace gdv
