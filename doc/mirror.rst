@@ -17,8 +17,8 @@ Clock and reset
 The engine runs on the bridge's clock, ``clk``, and is reset by the same ``rst_n`` as the bridge, the drain sequencer,
 the fabric and the link controller. The release of ``rst_n`` is synchronized over two clock edges. While the engine is
 in reset every VALID and READY output, ``apb_pready`` and ``mirror_irq`` are low, so no port accepts a transfer.
-``mem_bready``, ``mem_rready`` and ``link_bready`` stay low for one cycle longer than the other READY outputs and are
-then held high until the next reset. After a reset the state is OFF, every register holds its reset value and every
+Every READY output is driven from a flop and rises no earlier than the cycle after the synchronized release.
+``mem_bready``, ``mem_rready`` and ``link_bready`` are then held high until the next reset. After a reset the state is OFF, every register holds its reset value and every
 ring, table and queue is empty. A transfer presented in the first cycle after ``rst_n`` rises waits for its READY and
 then completes normally. A reset of the engine alone is not a case, because the reset is shared.
 
@@ -35,7 +35,8 @@ Reads
 -----
 
 Reads pass unchanged. AR goes through a register slice to the fabric and R through a register slice back, each at one
-transfer per cycle and adding at most 2 cycles. Reads are not ordered against writes inside the engine, as the bridge
+transfer per cycle and adding at most 2 cycles. The R slice has no room to wait, so ``bmem_rready`` must be high
+whenever ``bmem_rvalid`` is, as the bridge holds it high out of reset. Reads are not ordered against writes inside the engine, as the bridge
 never issues a read to lines with a write of its host still waiting for B.
 
 Writes
