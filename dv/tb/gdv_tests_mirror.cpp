@@ -178,6 +178,44 @@ std::string answered(const OpPtr& op, Resp expected, const char* what) {
   return std::string(what) + " answered " + resp_text(op->bresp) + ", expected " + resp_text(expected);
 }
 
+// both B of one write in one cycle, then the heads of two IDs completing in one cycle: the fabric B of one and the
+// link B of the other are held and let go together
+std::string same_cycle_b(Rig& rig, TestRun& run) {
+  Env& env = rig.env;
+  bool holding = true;
+  uint64_t fabric_hold = memory_of(2, 0, 0x9000);
+  uint64_t link_hold = fabric_hold;
+  env.fabric->hold_b = [&](const MemWrite& write) { return holding && write.addr == fabric_hold; };
+  env.link->hold_b = [&](const MemWrite& write) { return holding && (write.addr & kLinkLocalMask) == link_hold; };
+  OpPtr both = env.host_write(2, 1, window_base(2, 0) + 0x9000, random_bytes(env.random, 256));
+  env.run(900);
+  holding = false;
+  if (!env.wait_op(both)) return env.error();
+  const MirrorWrite* write = rig.model->latest_write(fabric_hold, 2);
+  if (!write || write->fabric_b != write->link_b)
+    return "fabric B and link B of one write not in one cycle, so the case was not reached";
+
+  holding = true;
+  fabric_hold = memory_of(0, 0, 0x9100);
+  link_hold = memory_of(1, 0, 0x9100);
+  OpPtr first = env.host_write(0, 1, window_base(0, 0) + 0x9100, random_bytes(env.random, 256));
+  OpPtr second = env.host_write(1, 1, window_base(1, 0) + 0x9100, random_bytes(env.random, 256));
+  env.run(900);
+  holding = false;
+  std::string result = wait_all(env, {first, second});
+  env.fabric->hold_b = nullptr;
+  env.link->hold_b = nullptr;
+  if (!result.empty()) return result;
+  const MirrorWrite* a = rig.model->latest_write(fabric_hold, 0);
+  const MirrorWrite* b = rig.model->latest_write(link_hold, 1);
+  if (!a || !b || a->fabric_b != b->link_b || a->link_b >= a->fabric_b || b->fabric_b >= b->link_b)
+    return "the heads of IDs 0 and 1 did not complete in one cycle, so the case was not reached";
+  run.figures.push_back("both B of one write in cycle " + std::to_string(write->fabric_b) +
+                        ", two IDs completing in cycle " + std::to_string(a->fabric_b + 1) + " answered in " +
+                        std::to_string(a->bridge_b) + " and " + std::to_string(b->bridge_b));
+  return {};
+}
+
 // mirrored and unmirrored writes of every host, with the partner address of each copy checked by the model
 std::string test_mirror_plain_and_mirrored(TestRun& run) {
   Rig rig(run);
@@ -236,6 +274,7 @@ std::string test_mirror_plain_and_mirrored(TestRun& run) {
   if (env.mirror_read(mreg::kMissed) != 0) return "MIRROR_MISSED counted a write";
   if (env.mirror_read(mreg::kHeld) != 0) return "MIRROR_HELD counted without an overlap";
   if (env.mirror_read(mreg::kStatus) != 0) return "MIRROR_STATUS set without an event";
+  if (!(result = same_cycle_b(rig, run)).empty()) return result;
   return close(rig, MirrorState::sync);
 }
 
@@ -324,6 +363,26 @@ std::string test_mirror_overlap_hold(TestRun& run) {
   run.figures.push_back("overlap held " + std::to_string(total) + " cycles, released " +
                         std::to_string(held->leave - release) + " cycles after the link B was let go");
   if (!(result = answered(second, Resp::okay, "held write")).empty()) return result;
+
+  // a held write is let go as plain when EN is cleared
+  env.link->hang(0, env.cycle());
+  const uint64_t next = 0xC00;
+  OpPtr holder_again = env.host_write(0, 1, window_base(0, kSharedWindow) + next, random_bytes(env.random, 256));
+  if (!wait_left(rig, kShared + next, 0)) return stuck(env, "host 0's write never left the check");
+  OpPtr waiting = env.host_write(1, 2, window_base(1, kSharedWindow) + next, random_bytes(env.random, 128));
+  env.run(300);
+  const MirrorWrite* blocked = rig.model->latest_write(kShared + next, 1);
+  if (!blocked || blocked->leave != kNone) return "host 1's second write was not held";
+  env.mirror_write(mreg::kCtrl, 0);
+  const uint64_t cleared = env.cycle() - 1;
+  env.run(20);
+  if (blocked->leave != cleared + 1 || blocked->treatment != Treatment::plain)
+    return "held write left in cycle " + cycle_text(blocked->leave) + " as " +
+           model::treatment_name(blocked->treatment) + " after EN 0 in cycle " + std::to_string(cleared);
+  env.link->release(0);
+  if (!(result = wait_all(env, {holder_again, waiting})).empty()) return result;
+  if (!env.run_until([&] { return env.idle(); }, 5000)) return stuck(env, "ports not idle");
+  env.mirror_write(mreg::kCtrl, mreg::kEn);
   return close(rig, MirrorState::sync);
 }
 
@@ -481,6 +540,9 @@ std::string test_mirror_link_down_midburst(TestRun& run) {
       !(rig.model->breaks()[0].causes & mreg::kLinkDown))
     return "no LINK_DOWN break in cycle " + std::to_string(fall + 1);
   if (rig.model->stats().link_b_dropped == 0) return "no owed link B was dropped";
+  const uint32_t status = env.mirror_read(mreg::kStatus);
+  if (status != (mreg::kLinkDown | mreg::kMissedBit))
+    return "MIRROR_STATUS reads " + hex(status) + ", expected LINK_DOWN and MISSED only: owed SLVERR are dropped";
   for (const OpPtr& op : ops) {
     if (op->bresp == Resp::okay && op->accept_cycle > fall) return "write accepted after the fall answered OKAY";
   }
@@ -593,6 +655,47 @@ std::string test_mirror_hang_en_cleared(TestRun& run) {
   return close(rig, MirrorState::sync);
 }
 
+// an AW that leaves the check in the cycle of a link-down break: the link falls so that the break lands two cycles
+// after the AW is taken from the bridge, with the delay from submission to that AW measured as it goes
+std::string aw_in_break_cycle(Rig& rig, TestRun& run) {
+  Env& env = rig.env;
+  uint64_t delay = 0;
+  for (int attempt = 0; attempt < 8; ++attempt) {
+    const uint64_t offset = 0x6000 + 0x100 * attempt;
+    const uint64_t memory = memory_of(3, 0, offset);
+    const uint64_t submit = env.cycle();
+    OpPtr op = env.host_write(3, 1, window_base(3, 0) + offset, random_bytes(env.random, 256));
+    if (attempt == 0) {
+      if (!env.wait_op(op)) return env.error();
+      const MirrorWrite* write = rig.model->latest_write(memory, 3);
+      if (!write) return "model lost the calibration write";
+      delay = write->bridge_aw - submit;
+      continue;
+    }
+    const uint64_t fall = submit + delay + 1;
+    while (env.cycle() < fall && env.error().empty()) env.step();
+    env.set_mirror_link(false);
+    env.run(4);
+    env.set_mirror_link(true);
+    if (!env.wait_op(op)) return env.error();
+    const MirrorWrite* write = rig.model->latest_write(memory, 3);
+    if (!write) return "model lost the write";
+    delay = write->bridge_aw - submit;
+    if (!env.run_until([&] { return env.idle(); }, 5000)) return stuck(env, "ports not idle");
+    const bool hit = !rig.model->breaks().empty() && rig.model->breaks().back().cycle == write->leave;
+    if (hit) {
+      if (write->treatment != Treatment::broken) return "AW leaving in the break cycle not broken";
+      const std::string answer = answered(op, Resp::slverr, "write leaving in the break cycle");
+      if (!answer.empty()) return answer;
+      run.figures.push_back("AW left the check in the break cycle " + std::to_string(write->leave));
+    }
+    std::string result = taken(env, mreg::kCmd, mreg::kResume, "RESUME after a link-down");
+    if (!result.empty()) return result;
+    if (hit) return {};
+  }
+  return "no AW left the check in a break cycle, so the case was not reached";
+}
+
 // the oldest waiting write's link B handshaken in the cycle before a timeout break and before a link-down break,
 // so that it is matched in the break cycle; RESUME and mirrored traffic follow each
 std::string test_mirror_break_cycle_b(TestRun& run) {
@@ -681,6 +784,7 @@ std::string test_mirror_break_cycle_b(TestRun& run) {
   }
   run.figures.push_back("link-down break in cycle " + std::to_string(fall + 1) + " with the OKAY link B of cycle " +
                         std::to_string(fall) + " matched in it");
+  if (!(result = aw_in_break_cycle(rig, run)).empty()) return result;
   return close(rig, MirrorState::sync);
 }
 
@@ -936,7 +1040,50 @@ std::string test_mirror_registers(TestRun& run) {
   env.run(2);
   if (env.mirror_irq()) return "mirror_irq high after the W1C";
   if (env.mirror_read(mreg::kStatus) != 0) return "LINK_DOWN not cleared by W1C";
-  if (!(result = taken(env, mreg::kCmd, mreg::kResume, "RESUME in BROKEN")).empty()) return result;
+
+  // BROKEN left by EN 0, and SYNC entered again by EN
+  if (!(result = taken(env, mreg::kCtrl, 0, "EN 0 in BROKEN")).empty()) return result;
+  if (env.mirror_read(mreg::kCtrl) != 0) return "MIRROR_CTRL reads EN in OFF";
+  if (!(result = taken(env, mreg::kCtrl, mreg::kEn, "EN after BROKEN")).empty()) return result;
+
+  // RESUME, EN 1 and EN 0 in a break cycle
+  const uint16_t commands[] = {mreg::kCmd, mreg::kCtrl, mreg::kCtrl};
+  const uint32_t values[] = {mreg::kResume, mreg::kEn, 0};
+  for (int index = 0; index < 3; ++index) {
+    OpPtr hung_write;
+    if (index == 2) {
+      env.link->hang(0, env.cycle());
+      hung_write = env.host_write(0, 1, window_base(0, 0) + 0x700, random_bytes(env.random, 64));
+      if (!wait_left(rig, memory_of(0, 0, 0x700), 0)) return stuck(env, "write never left the check");
+    }
+    env.set_mirror_link(false);
+    const uint64_t down = env.cycle();
+    ApbOpPtr op = access_at(env, down + 1, commands[index], true, values[index]);
+    env.set_mirror_link(true);
+    if (rig.model->breaks().empty() || rig.model->breaks().back().cycle != down + 1)
+      return "no break in cycle " + std::to_string(down + 1);
+    if (op->slverr != (index == 0))
+      return std::string("write ") + std::to_string(index) + " in the break cycle " +
+             (op->slverr ? "refused" : "taken");
+    const MirrorState expected = index == 2 ? MirrorState::off : MirrorState::broken;
+    if (rig.model->state() != expected)
+      return std::string("state after a write in the break cycle is not ") + model::state_name(expected);
+    if (index == 2) {
+      const model::MirrorBreak& last = rig.model->breaks().back();
+      if (!last.en_cleared || last.failed != 1 || last.causes != mreg::kLinkDown)
+        return "EN 0 in the break cycle: the break did not fail the waiting write with LINK_DOWN";
+      env.link->release(0);
+      if (!env.wait_op(hung_write)) return env.error();
+      if (!(result = answered(hung_write, Resp::slverr, "write failed by the break")).empty()) return result;
+    }
+    if (!env.run_until([&] { return env.idle(); }, 5000)) return stuck(env, "ports not idle");
+    if ((env.mirror_read(mreg::kStatus) & mreg::kLinkDown) == 0) return "LINK_DOWN not set by the break";
+    env.mirror_write(mreg::kStatus, mreg::kStatusMask);
+    if (!(result = taken(env, index == 2 ? mreg::kCtrl : mreg::kCmd, index == 2 ? mreg::kEn : mreg::kResume,
+                         "SYNC entered again"))
+             .empty())
+      return result;
+  }
   return close(rig, MirrorState::sync);
 }
 
