@@ -571,6 +571,215 @@ the next link burst, which must carry its ID, length, bytes and the partner addr
 after the fabric B and the link B, and be the fabric's error if there is one, otherwise SLVERR if the link B was not
 OKAY, otherwise OKAY.
 
+Mirroring engine
+~~~~~~~~~~~~~~~~
+
+The engine has a transaction-level model of its own, written from the mirroring engine specification, and a
+scoreboard. Both watch every port of the engine: the bridge memory port, the fabric side, the link, ``mirror_link_up``,
+the engine's APB and ``mirror_irq``. The directed tests below attach both to the harness, beside the bridge's model.
+``make model-test`` also runs the model alone against hand-worked cases: the treatment of a write that leaves the
+overlap check in the cycle of an EN write, each row of the B table, a break with a link B matched in the break cycle
+(timeout and link-down), a B that a faulty engine would take as a match instead of dropping it as owed, a timeout in
+SYNC and in OFF, every refusal rule of EN, RESUME and the configuration, overlap holds and their release cycle, and
+the interrupt. Each case is given once as the engine must behave and once with one fault, which the model must report.
+
+The model steps the engine cycle by cycle. A write leaves the overlap check in the cycle before its AW is first
+offered on the fabric side, and the model takes that to be the cycle before the fabric AW handshake, which holds
+while the fabric keeps AWREADY high. In that cycle it fixes the write's treatment from the state after any break of
+the cycle. It pairs every fabric AW, link AW and W beat with the bridge's write and compares address, ID, length and
+data, with MIRROR_BASE in bits 63:52 of the link address. A link B handshaken in cycle t is matched in t+1, dropped if
+its ID owes one, and the break, its causes, the failed writes and the owed counts follow the specification's rules. A
+timeout expires in cycle e + MIRROR_TIMEOUT + 1 for the oldest waiting write of its ID, which left the check in e. The
+model predicts the response and the MIRROR_MISSED count of every B to the bridge, and per ID the order of those B. It
+predicts the PSLVERR of every APB write and the value of every read, the interrupt level of every cycle, and at each
+snapshot and at the end the partner image from the link bursts and their B.
+
+With AWREADY held high on the fabric and the link, as in the directed tests, the model also checks timing. A write
+must leave the check in the first cycle of stage 2 that has no overlap with an outstanding persistent write of
+another ID, no full table and no full ring, and MIRROR_HELD must count exactly the cycles held on an overlap. The B
+of a write must be given to the bridge within two cycles of the cycle in which it became complete, unless the
+bridge's B channel carries another B in that cycle.
+
+.. list-table:: Mirroring engine scoreboard checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Invariant
+     - Check
+   * - Each side gets each ID's writes in acceptance order, none lost or duplicated
+     - Every fabric AW must be the next bridge write of its ID, with its address, length and AWUSER. Every link AW
+       must be a later persistent write of its ID than the last one copied, with the same address bits 51:0 and
+       length. W beats on each side must equal the bridge's beats in AW order. At the end every write has its fabric
+       AW, beats and B, every copy its link beats and B, and every write its B to the bridge.
+   * - No OKAY before both copies
+     - An OKAY B to the bridge needs an earlier OKAY fabric B and, for a copied write, an earlier OKAY link B. A copy
+       sent after an OKAY to the bridge fails the test.
+   * - Success means protected in both appliances
+     - At every power-fail snapshot, each byte whose last link copy was answered OKAY to the bridge must hold that
+       copy in the partner snapshot. A success record implies OKAY B for the group's writes, so this extends the
+       bridge's snapshot check to the partner. mirror_flush_record checks both images at the record itself.
+   * - Copies equal
+     - At the end, every byte whose last persistent write was copied with an OKAY fabric B and an OKAY link B holds
+       that write's value in the local and in the partner image.
+   * - Nothing left outstanding
+     - The model's rings, table and owed counts are empty at the end, and each test reads MIRROR_STATE with no link
+       burst outstanding or owed.
+
+.. list-table:: Mirroring engine tests
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - mirror_plain_and_mirrored
+     - A persistent write in OFF, then MIRROR_BASE 0x3A5 and EN, and every host writing its four persistent windows
+       and its non-persistent window. Then one write whose fabric B and link B are held and let go in one cycle, and
+       two writes of IDs 0 and 1 whose heads complete in one cycle.
+     - Every write OKAY, the persistent ones at their partner address and in both images, the others and the write
+       of OFF only local. MIRROR_MISSED, MIRROR_HELD and MIRROR_STATUS zero. Both same-cycle cases seen at the ports.
+   * - mirror_flush_record
+     - A 4 KiB record as sixteen 256-byte writes to group 1 of host 0 in SYNC, then FLUSH_REQ with tag 0x2A.
+     - Success record, and both images taken in the record's cycle hold every byte, each link B before the record.
+   * - mirror_overlap_hold
+     - Host 0 writes a block of the shared window with its link B hung, host 1 writes the same block and host 2
+       another one behind it. After 1,500 cycles the link B is let go. Then the same overlap again, ended by EN 0.
+     - Host 1's write does not leave the check until the cycle after host 0's B, host 2's waits behind it, and
+       MIRROR_HELD counts the held cycles. With EN 0, the held write leaves as plain in the next cycle.
+   * - mirror_overlap_back_to_back
+     - Hosts 0 and 1 write one block, submitted until their AWs reach the engine in consecutive cycles. Then host 0's
+       link B is released so that its B to the bridge lands in the stage 1 cycle, and then in the first stage 2
+       cycle, of host 2's write to the block.
+     - The second AW waits for the first one's B. The write whose entry was freed in its stage 1 cycle is not held,
+       the one freed in stage 2 is held one cycle. Each coincidence is confirmed from the port events.
+   * - mirror_link_slverr
+     - The link answers one of four writes of group 1 with SLVERR, then a flush, the link healed, GRP_ERR and
+       MIRROR_STATUS cleared and RESUME.
+     - That write SLVERR, a break on LINK_ERR alone, error record and GRP_ERR set, then a mirrored OKAY write.
+   * - mirror_link_down_midburst
+     - Twelve 256-byte writes with link WREADY at 25%, and the link dropped for 200 cycles while a link burst is half
+       sent.
+     - A break on LINK_DOWN in the cycle after the fall, the copies already queued still sent and their SLVERR B
+       dropped as owed, MIRROR_STATUS without LINK_ERR, and mirroring back after RESUME.
+   * - mirror_hang_timeout
+     - MIRROR_TIMEOUT 2,000, every link B hung, six writes of hosts 0 and 1, then the link released and RESUME.
+     - A TIMEOUT break in the cycle the model gives, every write SLVERR, MIRROR_MISSED 6, owed B dropped and mirroring
+       back after RESUME.
+   * - mirror_hang_en_cleared
+     - MIRROR_TIMEOUT 3,000, every link B hung, sixteen writes of group 1, then EN 0 before the timeout.
+     - Every write SLVERR at most MIRROR_TIMEOUT plus 4 cycles after it left the check, or 3 after its fabric B,
+       STALE_TIMEOUT without a break, EN refused while B are owed, error record, and EN taken once they return.
+   * - mirror_break_cycle_b
+     - The oldest write's link B handshaken in the cycle before a timeout expiry, then an OKAY link B in the cycle the
+       link falls, each followed by RESUME and writes of every host. Last, link drops placed so that an AW leaves the
+       check in the break cycle.
+     - In both breaks the B is matched in the break cycle, its write is OKAY, the younger write is SLVERR, the owed
+       count returns to zero and RESUME is taken. The AW leaving in the break cycle is broken and SLVERR.
+   * - mirror_resume_refused
+     - MIRROR_TIMEOUT 1,500 and host 1's link B hung on a shared block, then RESUME, the hang released, RESUME
+       again and host 2's write to the block.
+     - The first RESUME refused with one owed B, the owed copy landing OKAY, the second RESUME taken, and both images
+       holding host 2's data.
+   * - mirror_broken_then_resume
+     - A link-down break, then a write in BROKEN whose fabric B is held until after RESUME.
+     - The write is broken and answered SLVERR in SYNC, GRP_ERR set, the flush reports error, MIRROR_MISSED 1.
+   * - mirror_en_unmirrored_outstanding
+     - A persistent write of host 0 in OFF with its fabric B held, then EN and host 1's write to the same block.
+     - Host 1's write waits until host 0's B and is mirrored, and both images hold its data.
+   * - mirror_fabric_error
+     - A fabric SLVERR on one mirrored write.
+     - The fabric's SLVERR to the bridge, no break, MIRROR_MISSED 1 and MISSED, the data only in the partner image.
+   * - mirror_registers
+     - Every register after reset, writes of all ones, unaligned and unused addresses, partial strobes, writes to
+       read-only registers, every refusal rule in OFF, SYNC and BROKEN, a W1C landing in the break cycle, and
+       RESUME, EN 1 and EN 0 each landing in a break cycle.
+     - Reset values and field widths, PSLVERR exactly where the specification gives it, LINK_DOWN kept over the W1C,
+       ``mirror_irq`` following status and enable, RESUME refused in the break cycle, EN 1 without effect, EN 0
+       entering OFF while the break fails the waiting write.
+
+Cover points of the mirroring engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cover point
+     - Reached by
+   * - State OFF to SYNC by EN
+     - mirror_plain_and_mirrored, mirror_registers
+   * - State SYNC to BROKEN by a break
+     - mirror_link_slverr, mirror_hang_timeout
+   * - State BROKEN to SYNC by RESUME
+     - mirror_link_slverr, mirror_hang_timeout, mirror_break_cycle_b
+   * - State SYNC to OFF with link bursts outstanding
+     - mirror_hang_en_cleared, mirror_overlap_hold, mirror_registers
+   * - State BROKEN to OFF by EN 0
+     - mirror_registers
+   * - Break cause LINK_ERR
+     - mirror_link_slverr
+   * - Break cause TIMEOUT
+     - mirror_hang_timeout, mirror_break_cycle_b, mirror_resume_refused
+   * - Break cause LINK_DOWN
+     - mirror_link_down_midburst, mirror_break_cycle_b, mirror_broken_then_resume
+   * - Timeout outside SYNC, STALE_TIMEOUT
+     - mirror_hang_en_cleared
+   * - Response plain with the fabric's OKAY
+     - mirror_plain_and_mirrored
+   * - Response plain with a fabric error
+     - random_errors
+   * - Response mirrored, both OKAY
+     - mirror_plain_and_mirrored
+   * - Response mirrored, fabric error and OKAY link copy
+     - mirror_fabric_error
+   * - Response mirrored, link B not OKAY
+     - mirror_link_slverr
+   * - Response mirrored, link copy failed by a break
+     - mirror_hang_timeout, mirror_link_down_midburst
+   * - Response broken
+     - mirror_broken_then_resume, mirror_break_cycle_b
+   * - Overlap held and released at the other ID's B
+     - mirror_overlap_hold
+   * - Overlap with an unmirrored write of OFF
+     - mirror_en_unmirrored_outstanding
+   * - Owed B dropped with SLVERR
+     - mirror_link_down_midburst
+   * - Owed B dropped with OKAY
+     - mirror_resume_refused, mirror_hang_timeout
+   * - RESUME refused while a B is owed
+     - mirror_resume_refused
+   * - EN refused while a B is owed
+     - mirror_hang_en_cleared
+   * - Link B of the oldest waiting write matched in a break cycle
+     - mirror_break_cycle_b
+   * - Link B matched in the expiry cycle of its own write's timeout
+     - mirror_break_cycle_b
+   * - AW leaving the check in a break cycle
+     - mirror_break_cycle_b
+   * - EN 0 written in a break cycle
+     - mirror_registers
+   * - RESUME or EN 1 written in a break cycle
+     - mirror_registers
+   * - Table entry freed in the stage 1 compare cycle
+     - mirror_overlap_back_to_back
+   * - AWs of two IDs to one block in consecutive cycles
+     - mirror_overlap_back_to_back
+   * - AW held while the state leaves SYNC
+     - mirror_overlap_hold
+   * - Persistent write outstanding unmirrored when SYNC is entered
+     - mirror_en_unmirrored_outstanding
+   * - Fabric B and link B of one write in the same cycle
+     - mirror_plain_and_mirrored
+   * - Link B of an ID that owes B
+     - mirror_link_down_midburst, mirror_resume_refused
+   * - Event and W1C of the same MIRROR_STATUS bit in one cycle
+     - mirror_registers
+   * - Two IDs' ring heads complete in one cycle
+     - mirror_plain_and_mirrored
+
+A timeout cannot expire in BROKEN, because the break that entered BROKEN failed every waiting write and a write that
+leaves the check in BROKEN is never mirrored. The model selftest has a case that checks this.
+
 Cover points
 ------------
 
