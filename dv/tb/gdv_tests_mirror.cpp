@@ -364,11 +364,12 @@ std::string test_mirror_overlap_hold(TestRun& run) {
                         std::to_string(held->leave - release) + " cycles after the link B was let go");
   if (!(result = answered(second, Resp::okay, "held write")).empty()) return result;
 
-  // a held write is let go as plain when EN is cleared
+  // a held write is let go as plain when EN is cleared. The two writes share the block but not its bytes, because
+  // the plain one may reach the fabric before the other.
   env.link->hang(0, env.cycle());
   const uint64_t next = 0xC00;
-  OpPtr holder_again = env.host_write(0, 1, window_base(0, kSharedWindow) + next, random_bytes(env.random, 256));
-  if (!wait_left(rig, kShared + next, 0)) return stuck(env, "host 0's write never left the check");
+  OpPtr holder_again = env.host_write(0, 1, window_base(0, kSharedWindow) + next + 0x80, random_bytes(env.random, 128));
+  if (!wait_left(rig, kShared + next + 0x80, 0)) return stuck(env, "host 0's write never left the check");
   OpPtr waiting = env.host_write(1, 2, window_base(1, kSharedWindow) + next, random_bytes(env.random, 128));
   env.run(300);
   const MirrorWrite* blocked = rig.model->latest_write(kShared + next, 1);
