@@ -200,6 +200,9 @@ class MirrorModel : public Observer {
   // waits longer than the engine's own holds and budgets allow
   void set_strict_timing(bool strict) { strict_ = strict; }
 
+  // steps every cycle before now - 1, all of whose events have been seen when the harness is at cycle now
+  void settle(uint64_t now) { catch_up(now, false); }
+
   // copies compared over every byte whose last persistent write was mirrored with both copies OKAY, and the
   // partner image against the link traffic
   void check_images(const PersistImage& local, const PersistImage& partner, uint64_t cycle);

@@ -54,6 +54,12 @@ struct Rig {
   MirrorScoreboard board;
 };
 
+// the model stepped as far as the harness has gone
+MirrorModel& view(Rig& rig) {
+  rig.model->settle(rig.env.cycle());
+  return *rig.model;
+}
+
 std::string bring_up(Rig& rig) {
   Env& env = rig.env;
   env.start();
@@ -81,7 +87,8 @@ std::string enable(Rig& rig, uint32_t base, uint32_t timeout = mreg::kTimeoutRes
   env.mirror_write(mreg::kTimeout, timeout);
   env.mirror_write(mreg::kCtrl, mreg::kEn);
   if (!env.error().empty()) return env.error();
-  if (rig.model->state() != MirrorState::sync) return "EN with the link up did not enter SYNC";
+  env.run(2);
+  if (view(rig).state() != MirrorState::sync) return "EN with the link up did not enter SYNC";
   return {};
 }
 
@@ -127,20 +134,53 @@ std::string expect_idle(Env& env, MirrorState state) {
   return {};
 }
 
-const MirrorWrite* wait_left(Rig& rig, uint64_t memory, int host, uint64_t timeout = 5000) {
+// a host write of at most 256 bytes within one block, and the memory address of the bridge write it becomes
+struct Sent {
+  OpPtr op;
+  int host = 0;
+  uint64_t memory = 0;
+};
+
+Sent send(Env& env, int host, int window, uint64_t offset, const std::vector<uint8_t>& data, uint32_t id = 1) {
+  Sent sent;
+  sent.op = env.host_write(host, id, window_base(host, window) + offset, data);
+  sent.host = host;
+  sent.memory = memory_of(host, window, offset);
+  return sent;
+}
+
+// the model's record of the bridge write that carries a host write, once it has reached the engine
+const MirrorWrite* find(Rig& rig, const Sent& sent) {
+  if (!sent.op || !sent.op->accepted) return nullptr;
+  const MirrorWrite* write = view(rig).latest_write(sent.memory & ~uint64_t{63}, static_cast<uint32_t>(sent.host));
+  return write && write->bridge_aw > sent.op->accept_cycle ? write : nullptr;
+}
+
+const MirrorWrite* wait_left(Rig& rig, const Sent& sent, uint64_t timeout = 5000) {
   const MirrorWrite* found = nullptr;
   rig.env.run_until(
       [&] {
-        found = rig.model->latest_write(memory, static_cast<uint32_t>(host));
+        found = find(rig, sent);
         return found && found->leave != kNone;
       },
       timeout);
   return found && found->leave != kNone ? found : nullptr;
 }
 
-std::string wait_all(Env& env, const std::vector<OpPtr>& ops, uint64_t timeout = 20000) {
-  for (const OpPtr& op : ops) {
-    if (!env.wait_op(op, timeout)) return env.error();
+// the host's own B is posted, so a write is done once the engine has given its B to the bridge
+std::string wait_all(Rig& rig, const std::vector<Sent>& writes, uint64_t timeout = 20000) {
+  for (const Sent& sent : writes) {
+    const MirrorWrite* found = nullptr;
+    const bool done = rig.env.run_until(
+        [&] {
+          found = find(rig, sent);
+          return found && found->bridge_b != kNone;
+        },
+        timeout);
+    if (!done) {
+      if (!rig.env.error().empty()) return rig.env.error();
+      return "write to " + hex(sent.memory) + " of host " + std::to_string(sent.host) + " not answered to the bridge";
+    }
   }
   return {};
 }
@@ -158,7 +198,7 @@ std::string in_image(const PersistImage& image, const char* name, uint64_t memor
 
 std::string compare_copies(Rig& rig) {
   Env& env = rig.env;
-  rig.model->check_images(env.fabric->image(), env.partner_image(), env.cycle() - 1);
+  view(rig).check_images(env.fabric->image(), env.partner_image(), env.cycle() - 1);
   return env.error();
 }
 
@@ -172,10 +212,12 @@ std::string close(Rig& rig, MirrorState state) {
   return finish(env);
 }
 
-std::string answered(const OpPtr& op, Resp expected, const char* what) {
-  if (!op->done) return std::string(what) + " not answered";
-  if (op->bresp == expected) return {};
-  return std::string(what) + " answered " + resp_text(op->bresp) + ", expected " + resp_text(expected);
+std::string answered(Rig& rig, const Sent& sent, Resp expected, const std::string& what) {
+  std::string result = wait_all(rig, {sent});
+  if (!result.empty()) return result;
+  const MirrorWrite* write = find(rig, sent);
+  if (write->bridge_resp == expected) return {};
+  return what + " answered " + resp_text(write->bridge_resp) + " to the bridge, expected " + resp_text(expected);
 }
 
 // both B of one write in one cycle, then the heads of two IDs completing in one cycle: the fabric B of one and the
@@ -187,27 +229,28 @@ std::string same_cycle_b(Rig& rig, TestRun& run) {
   uint64_t link_hold = fabric_hold;
   env.fabric->hold_b = [&](const MemWrite& write) { return holding && write.addr == fabric_hold; };
   env.link->hold_b = [&](const MemWrite& write) { return holding && (write.addr & kLinkLocalMask) == link_hold; };
-  OpPtr both = env.host_write(2, 1, window_base(2, 0) + 0x9000, random_bytes(env.random, 256));
+  Sent both = send(env, 2, 0, 0x9000, random_bytes(env.random, 256));
   env.run(900);
   holding = false;
-  if (!env.wait_op(both)) return env.error();
-  const MirrorWrite* write = rig.model->latest_write(fabric_hold, 2);
+  std::string result = wait_all(rig, {both});
+  if (!result.empty()) return result;
+  const MirrorWrite* write = find(rig, both);
   if (!write || write->fabric_b != write->link_b)
     return "fabric B and link B of one write not in one cycle, so the case was not reached";
 
   holding = true;
   fabric_hold = memory_of(0, 0, 0x9100);
   link_hold = memory_of(1, 0, 0x9100);
-  OpPtr first = env.host_write(0, 1, window_base(0, 0) + 0x9100, random_bytes(env.random, 256));
-  OpPtr second = env.host_write(1, 1, window_base(1, 0) + 0x9100, random_bytes(env.random, 256));
+  Sent first = send(env, 0, 0, 0x9100, random_bytes(env.random, 256));
+  Sent second = send(env, 1, 0, 0x9100, random_bytes(env.random, 256));
   env.run(900);
   holding = false;
-  std::string result = wait_all(env, {first, second});
+  result = wait_all(rig, {first, second});
   env.fabric->hold_b = nullptr;
   env.link->hold_b = nullptr;
   if (!result.empty()) return result;
-  const MirrorWrite* a = rig.model->latest_write(fabric_hold, 0);
-  const MirrorWrite* b = rig.model->latest_write(link_hold, 1);
+  const MirrorWrite* a = find(rig, first);
+  const MirrorWrite* b = find(rig, second);
   if (!a || !b || a->fabric_b != b->link_b || a->link_b >= a->fabric_b || b->fabric_b >= b->link_b)
     return "the heads of IDs 0 and 1 did not complete in one cycle, so the case was not reached";
   run.figures.push_back("both B of one write in cycle " + std::to_string(write->fabric_b) +
@@ -225,14 +268,12 @@ std::string test_mirror_plain_and_mirrored(TestRun& run) {
 
   // in OFF a persistent write stays local
   const std::vector<uint8_t> early = random_bytes(env.random, 256);
-  OpPtr off = env.host_write(0, 1, window_base(0, 0) + 0x100, early);
-  if (!env.wait_op(off)) return env.error();
-  if (!(result = answered(off, Resp::okay, "persistent write in OFF")).empty()) return result;
+  Sent off = send(env, 0, 0, 0x100, early);
+  if (!(result = answered(rig, off, Resp::okay, "persistent write in OFF")).empty()) return result;
 
   if (!(result = enable(rig, 0x3A5)).empty()) return result;
   struct Issued {
-    OpPtr op;
-    uint64_t memory;
+    Sent sent;
     std::vector<uint8_t> data;
     bool persistent;
   };
@@ -243,30 +284,36 @@ std::string test_mirror_plain_and_mirrored(TestRun& run) {
       const size_t bytes = window == 4 ? 64 : 128 + 64 * (host % 2);
       Issued write;
       write.data = random_bytes(env.random, bytes);
-      write.op = env.host_write(host, static_cast<uint32_t>(window), window_base(host, window) + offset, write.data);
-      write.memory = memory_of(host, window, offset);
+      write.sent = send(env, host, window, offset, write.data, static_cast<uint32_t>(window));
       write.persistent = window < 4;
       issued.push_back(write);
     }
   }
   for (const Issued& write : issued) {
-    if (!env.wait_op(write.op)) return env.error();
-    if (!(result = answered(write.op, Resp::okay, "write")).empty()) return result;
+    if (!(result = answered(rig, write.sent, Resp::okay, "write")).empty()) return result;
   }
   if (!env.run_until([&] { return env.idle(); }, 5000)) return stuck(env, "ports not idle after the writes");
 
   for (const Issued& write : issued) {
-    if (!(result = in_image(env.fabric->image(), "local image", write.memory, write.data)).empty()) return result;
+    if (!write.persistent) {
+      for (size_t byte = 0; byte < write.data.size(); ++byte) {
+        if (env.fabric->memory().read(write.sent.memory + byte) != write.data[byte])
+          return "fabric memory lacks byte " + hex(write.sent.memory + byte) + " of a non-persistent write";
+      }
+    } else if (!(result = in_image(env.fabric->image(), "local image", write.sent.memory, write.data)).empty()) {
+      return result;
+    }
     if (write.persistent) {
-      if (!(result = in_image(env.partner_image(), "partner image", write.memory, write.data)).empty()) return result;
-    } else if (env.partner_image().read(write.memory, nullptr, nullptr)) {
-      return "non-persistent write to " + hex(write.memory) + " reached the partner";
+      if (!(result = in_image(env.partner_image(), "partner image", write.sent.memory, write.data)).empty())
+        return result;
+    } else if (env.partner_image().read(write.sent.memory, nullptr, nullptr)) {
+      return "non-persistent write to " + hex(write.sent.memory) + " reached the partner";
     }
   }
   if (env.partner_image().read(window_xlat(0, 0) + 0x100, nullptr, nullptr))
     return "the write of OFF reached the partner";
 
-  const model::MirrorStats& stats = rig.model->stats();
+  const model::MirrorStats& stats = view(rig).stats();
   run.figures.push_back("writes plain " + std::to_string(stats.plain) + ", mirrored " + std::to_string(stats.mirrored) +
                         ", link AW checked " + std::to_string(stats.link_aw));
   if (stats.mirrored != 16 || stats.link_aw != 16)
@@ -286,12 +333,11 @@ std::string test_mirror_flush_record(TestRun& run) {
   if (!result.empty()) return result;
   if (!(result = enable(rig, 0x1F0)).empty()) return result;
 
-  std::vector<OpPtr> ops;
+  std::vector<Sent> ops;
   std::vector<std::vector<uint8_t>> data;
   for (int chunk = 0; chunk < 16; ++chunk) {
     data.push_back(random_bytes(env.random, 256));
-    ops.push_back(
-        env.host_write(0, static_cast<uint32_t>(chunk % 4), window_base(0, 1) + 0x8000 + 256 * chunk, data.back()));
+    ops.push_back(send(env, 0, 1, 0x8000 + 256 * chunk, data.back(), static_cast<uint32_t>(chunk % 4)));
   }
   env.reg_write(0, reg::kFlushReq, (1u << 16) | 0x2A);
 
@@ -314,13 +360,13 @@ std::string test_mirror_flush_record(TestRun& run) {
     const uint64_t memory = memory_of(0, 1, 0x8000 + 256 * chunk);
     if (!(result = in_image(local, "local image at the record", memory, data[chunk])).empty()) return result;
     if (!(result = in_image(partner, "partner image at the record", memory, data[chunk])).empty()) return result;
-    const MirrorWrite* write = rig.model->latest_write(memory, 0);
+    const MirrorWrite* write = view(rig).latest_write(memory, 0);
     if (!write || !write->mirrored()) return "write to " + hex(memory) + " was not mirrored";
     if (write->link_b == kNone || write->link_b >= record_cycle)
       return "record at cycle " + std::to_string(record_cycle) + " before the link B of " + hex(memory);
   }
   run.figures.push_back("record at cycle " + std::to_string(record_cycle) + " after 16 mirrored writes");
-  if (!(result = wait_all(env, ops)).empty()) return result;
+  if (!(result = wait_all(rig, ops)).empty()) return result;
   return close(rig, MirrorState::sync);
 }
 
@@ -334,54 +380,55 @@ std::string test_mirror_overlap_hold(TestRun& run) {
 
   env.link->hang(0, env.cycle());
   const uint64_t offset = 0x800;
-  OpPtr first = env.host_write(0, 1, window_base(0, kSharedWindow) + offset, random_bytes(env.random, 256));
-  const MirrorWrite* holder = wait_left(rig, kShared + offset, 0);
+  Sent first = send(env, 0, kSharedWindow, offset, random_bytes(env.random, 256));
+  const MirrorWrite* holder = wait_left(rig, first);
   if (!holder) return stuck(env, "host 0's write never left the check");
   const std::vector<uint8_t> second_data = random_bytes(env.random, 64);
-  OpPtr second = env.host_write(1, 2, window_base(1, kSharedWindow) + offset + 0x40, second_data);
-  OpPtr third = env.host_write(2, 3, window_base(2, 0) + 0x1000, random_bytes(env.random, 256));
+  Sent second = send(env, 1, kSharedWindow, offset + 0x40, second_data, 2);
+  Sent third = send(env, 2, 0, 0x1000, random_bytes(env.random, 256), 3);
   env.run(1500);
   if (!env.error().empty()) return env.error();
-  const MirrorWrite* held = rig.model->latest_write(kShared + offset + 0x40, 1);
+  const MirrorWrite* held = find(rig, second);
   if (!held) return "host 1's write never reached the engine";
   if (held->leave != kNone) return "host 1's write left the check with host 0's write to its block outstanding";
-  const MirrorWrite* behind = rig.model->latest_write(memory_of(2, 0, 0x1000), 2);
+  const MirrorWrite* behind = find(rig, third);
   if (behind && behind->leave != kNone) return "host 2's write passed the held write";
   const uint32_t held_cycles = env.mirror_read(mreg::kHeld);
   if (held_cycles < 1000) return "MIRROR_HELD reads " + std::to_string(held_cycles) + " after 1500 cycles of hold";
 
   const uint64_t release = env.cycle();
   env.link->release(0);
-  if (!(result = wait_all(env, {first, second, third})).empty()) return result;
-  held = rig.model->latest_write(kShared + offset + 0x40, 1);
-  holder = rig.model->latest_write(kShared + offset, 0);
-  behind = rig.model->latest_write(memory_of(2, 0, 0x1000), 2);
+  if (!(result = wait_all(rig, {first, second, third})).empty()) return result;
+  held = find(rig, second);
+  holder = find(rig, first);
+  behind = find(rig, third);
   if (!held || !holder || !behind) return "model lost the writes";
   if (held->leave <= holder->bridge_b) return "host 1's write left before host 0's B";
   if (behind->leave <= held->leave) return "host 2's write left before the held one";
   const uint32_t total = env.mirror_read(mreg::kHeld);
   run.figures.push_back("overlap held " + std::to_string(total) + " cycles, released " +
                         std::to_string(held->leave - release) + " cycles after the link B was let go");
-  if (!(result = answered(second, Resp::okay, "held write")).empty()) return result;
+  if (!(result = answered(rig, second, Resp::okay, "held write")).empty()) return result;
 
   // a held write is let go as plain when EN is cleared. The two writes share the block but not its bytes, because
   // the plain one may reach the fabric before the other.
   env.link->hang(0, env.cycle());
   const uint64_t next = 0xC00;
-  OpPtr holder_again = env.host_write(0, 1, window_base(0, kSharedWindow) + next + 0x80, random_bytes(env.random, 128));
-  if (!wait_left(rig, kShared + next + 0x80, 0)) return stuck(env, "host 0's write never left the check");
-  OpPtr waiting = env.host_write(1, 2, window_base(1, kSharedWindow) + next, random_bytes(env.random, 128));
+  Sent holder_again = send(env, 0, kSharedWindow, next + 0x80, random_bytes(env.random, 128));
+  if (!wait_left(rig, holder_again)) return stuck(env, "host 0's write never left the check");
+  Sent waiting = send(env, 1, kSharedWindow, next, random_bytes(env.random, 128), 2);
   env.run(300);
-  const MirrorWrite* blocked = rig.model->latest_write(kShared + next, 1);
+  const MirrorWrite* blocked = find(rig, waiting);
   if (!blocked || blocked->leave != kNone) return "host 1's second write was not held";
   env.mirror_write(mreg::kCtrl, 0);
   const uint64_t cleared = env.cycle() - 1;
   env.run(20);
+  view(rig);
   if (blocked->leave != cleared + 1 || blocked->treatment != Treatment::plain)
     return "held write left in cycle " + cycle_text(blocked->leave) + " as " +
            model::treatment_name(blocked->treatment) + " after EN 0 in cycle " + std::to_string(cleared);
   env.link->release(0);
-  if (!(result = wait_all(env, {holder_again, waiting})).empty()) return result;
+  if (!(result = wait_all(rig, {holder_again, waiting})).empty()) return result;
   if (!env.run_until([&] { return env.idle(); }, 5000)) return stuck(env, "ports not idle");
   env.mirror_write(mreg::kCtrl, mreg::kEn);
   return close(rig, MirrorState::sync);
@@ -400,12 +447,12 @@ std::string test_mirror_overlap_back_to_back(TestRun& run) {
   bool consecutive = false;
   for (int attempt = 0; attempt < 8 && !consecutive; ++attempt) {
     const uint64_t offset = 0x10000 + 0x100 * attempt;
-    OpPtr first = env.host_write(0, 1, window_base(0, kSharedWindow) + offset, random_bytes(env.random, 256));
+    Sent first = send(env, 0, kSharedWindow, offset, random_bytes(env.random, 256));
     env.run(attempt % 4);
-    OpPtr second = env.host_write(1, 1, window_base(1, kSharedWindow) + offset, random_bytes(env.random, 256));
-    if (!(result = wait_all(env, {first, second})).empty()) return result;
-    const MirrorWrite* a = rig.model->latest_write(kShared + offset, 0);
-    const MirrorWrite* b = rig.model->latest_write(kShared + offset, 1);
+    Sent second = send(env, 1, kSharedWindow, offset, random_bytes(env.random, 256));
+    if (!(result = wait_all(rig, {first, second})).empty()) return result;
+    const MirrorWrite* a = find(rig, first);
+    const MirrorWrite* b = find(rig, second);
     if (!a || !b) return "model lost the back-to-back writes";
     const MirrorWrite* early = a->bridge_aw < b->bridge_aw ? a : b;
     const MirrorWrite* late = a->bridge_aw < b->bridge_aw ? b : a;
@@ -427,22 +474,22 @@ std::string test_mirror_overlap_back_to_back(TestRun& run) {
     const int target = hit[1] ? 2 : 1;
     const uint64_t offset = 0x20000 + 0x100 * attempt;
     env.link->hang(0, env.cycle());
-    OpPtr first = env.host_write(0, 1, window_base(0, kSharedWindow) + offset, random_bytes(env.random, 256));
-    if (!wait_left(rig, kShared + offset, 0)) return stuck(env, "host 0's write never left the check");
+    Sent first = send(env, 0, kSharedWindow, offset, random_bytes(env.random, 256));
+    if (!wait_left(rig, first)) return stuck(env, "host 0's write never left the check");
     env.run(600);
     // the B lands at release + release_to_b, the AW at submit + submit_to_aw, stage 1 one cycle later
     const uint64_t release = env.cycle() + 60;
     const uint64_t submit = release + release_to_b - target - submit_to_aw;
-    OpPtr second;
+    Sent second;
     while (env.cycle() < std::max(release, submit) + 1 && env.error().empty()) {
-      if (env.cycle() == submit)
-        second = env.host_write(2, 1, window_base(2, kSharedWindow) + offset, random_bytes(env.random, 64));
+      if (env.cycle() == submit) second = send(env, 2, kSharedWindow, offset, random_bytes(env.random, 64));
       if (env.cycle() == release) env.link->release(0);
       env.step();
     }
-    if (!second || !(result = wait_all(env, {first, second})).empty()) return result.empty() ? "no write" : result;
-    const MirrorWrite* a = rig.model->latest_write(kShared + offset, 0);
-    const MirrorWrite* c = rig.model->latest_write(kShared + offset, 2);
+    if (!second.op) return "the second write was never submitted";
+    if (!(result = wait_all(rig, {first, second})).empty()) return result;
+    const MirrorWrite* a = find(rig, first);
+    const MirrorWrite* c = find(rig, second);
     if (!a || !c) return "model lost the writes";
     release_to_b = a->bridge_b - release;
     submit_to_aw = c->bridge_aw - submit;
@@ -471,13 +518,12 @@ std::string test_mirror_link_slverr(TestRun& run) {
 
   const uint64_t target = memory_of(0, 1, 0x3100);
   env.link->fail_b = [&](const MemWrite& write) { return (write.addr & kLinkLocalMask) == target; };
-  std::vector<OpPtr> ops;
+  std::vector<Sent> ops;
   for (int chunk = 0; chunk < 4; ++chunk)
-    ops.push_back(env.host_write(0, static_cast<uint32_t>(chunk), window_base(0, 1) + 0x3000 + 0x100 * chunk,
-                                 random_bytes(env.random, 256)));
-  if (!(result = wait_all(env, ops)).empty()) return result;
-  if (!(result = answered(ops[1], Resp::slverr, "write with a link SLVERR")).empty()) return result;
-  if (rig.model->breaks().size() != 1 || rig.model->breaks()[0].causes != mreg::kLinkErr)
+    ops.push_back(send(env, 0, 1, 0x3000 + 0x100 * chunk, random_bytes(env.random, 256), static_cast<uint32_t>(chunk)));
+  if (!(result = wait_all(rig, ops)).empty()) return result;
+  if (!(result = answered(rig, ops[1], Resp::slverr, "write with a link SLVERR")).empty()) return result;
+  if (view(rig).breaks().size() != 1 || view(rig).breaks()[0].causes != mreg::kLinkErr)
     return "the link SLVERR did not break the mirror on LINK_ERR alone";
   const uint32_t status = env.mirror_read(mreg::kStatus);
   if ((status & (mreg::kLinkErr | mreg::kMissedBit)) != (mreg::kLinkErr | mreg::kMissedBit))
@@ -496,10 +542,9 @@ std::string test_mirror_link_slverr(TestRun& run) {
   env.reg_write(0, reg::kGroupBase + reg::kGroupStride + reg::kGroupErr, 1);
   env.mirror_write(mreg::kStatus, mreg::kStatusMask);
   if (!(result = taken(env, mreg::kCmd, mreg::kResume, "RESUME with nothing outstanding")).empty()) return result;
-  OpPtr after = env.host_write(0, 1, window_base(0, 1) + 0x3800, random_bytes(env.random, 256));
-  if (!env.wait_op(after)) return env.error();
-  if (!(result = answered(after, Resp::okay, "write after RESUME")).empty()) return result;
-  const MirrorWrite* write = rig.model->latest_write(memory_of(0, 1, 0x3800), 0);
+  Sent after = send(env, 0, 1, 0x3800, random_bytes(env.random, 256));
+  if (!(result = answered(rig, after, Resp::okay, "write after RESUME")).empty()) return result;
+  const MirrorWrite* write = find(rig, after);
   if (!write || !write->mirrored()) return "write after RESUME not mirrored";
   return close(rig, MirrorState::sync);
 }
@@ -514,14 +559,13 @@ std::string test_mirror_link_down_midburst(TestRun& run) {
   if (!(result = enable(rig, 0x3D7)).empty()) return result;
 
   env.link->w_ready = 0.25;
-  std::vector<OpPtr> ops;
+  std::vector<Sent> ops;
   for (int chunk = 0; chunk < 12; ++chunk)
-    ops.push_back(env.host_write(0, static_cast<uint32_t>(chunk % 4), window_base(0, 2) + 0x100 * chunk,
-                                 random_bytes(env.random, 256)));
+    ops.push_back(send(env, 0, 2, 0x100 * chunk, random_bytes(env.random, 256), static_cast<uint32_t>(chunk % 4)));
   const MirrorWrite* cut = nullptr;
   env.run_until(
       [&] {
-        for (const MirrorWrite& write : rig.model->writes()) {
+        for (const MirrorWrite& write : view(rig).writes()) {
           if (write.link_first_w != kNone && write.link_last_w == kNone && write.index > 1) cut = &write;
         }
         return cut != nullptr;
@@ -533,28 +577,29 @@ std::string test_mirror_link_down_midburst(TestRun& run) {
   env.run(200);
   env.set_mirror_link(true);
   env.link->w_ready = 1.0;
-  if (!(result = wait_all(env, ops)).empty()) return result;
+  if (!(result = wait_all(rig, ops)).empty()) return result;
   if (!env.run_until([&] { return env.idle(); }, 10000)) return stuck(env, "ports not idle after the link-down");
 
   if (cut->link_last_w < fall) return "the link burst chosen was complete before the link fell";
-  if (rig.model->breaks().empty() || rig.model->breaks()[0].cycle != fall + 1 ||
-      !(rig.model->breaks()[0].causes & mreg::kLinkDown))
+  if (view(rig).breaks().empty() || view(rig).breaks()[0].cycle != fall + 1 ||
+      !(view(rig).breaks()[0].causes & mreg::kLinkDown))
     return "no LINK_DOWN break in cycle " + std::to_string(fall + 1);
-  if (rig.model->stats().link_b_dropped == 0) return "no owed link B was dropped";
+  if (view(rig).stats().link_b_dropped == 0) return "no owed link B was dropped";
   const uint32_t status = env.mirror_read(mreg::kStatus);
   if (status != (mreg::kLinkDown | mreg::kMissedBit))
     return "MIRROR_STATUS reads " + hex(status) + ", expected LINK_DOWN and MISSED only: owed SLVERR are dropped";
-  for (const OpPtr& op : ops) {
-    if (op->bresp == Resp::okay && op->accept_cycle > fall) return "write accepted after the fall answered OKAY";
+  for (const Sent& sent : ops) {
+    const MirrorWrite* write = find(rig, sent);
+    if (write && write->bridge_resp == Resp::okay && write->leave > fall)
+      return "write that left the check after the fall answered OKAY";
   }
   run.figures.push_back("link fell in cycle " + std::to_string(fall) + " during the W of write " +
-                        std::to_string(cut->index) + ", " + std::to_string(rig.model->stats().link_b_dropped) +
+                        std::to_string(cut->index) + ", " + std::to_string(view(rig).stats().link_b_dropped) +
                         " owed link B dropped");
   if (!(result = expect_idle(env, MirrorState::broken)).empty()) return result;
   if (!(result = taken(env, mreg::kCmd, mreg::kResume, "RESUME after the owed B returned")).empty()) return result;
-  OpPtr after = env.host_write(0, 1, window_base(0, 2) + 0x2000, random_bytes(env.random, 256));
-  if (!env.wait_op(after)) return env.error();
-  if (!(result = answered(after, Resp::okay, "write after RESUME")).empty()) return result;
+  Sent after = send(env, 0, 2, 0x2000, random_bytes(env.random, 256));
+  if (!(result = answered(rig, after, Resp::okay, "write after RESUME")).empty()) return result;
   return close(rig, MirrorState::sync);
 }
 
@@ -569,25 +614,23 @@ std::string test_mirror_hang_timeout(TestRun& run) {
   if (!(result = enable(rig, 0x011, timeout)).empty()) return result;
 
   env.link->hang(-1, env.cycle());
-  std::vector<OpPtr> ops;
+  std::vector<Sent> ops;
   for (int chunk = 0; chunk < 4; ++chunk)
-    ops.push_back(env.host_write(0, static_cast<uint32_t>(chunk), window_base(0, 0) + 0x100 * chunk,
-                                 random_bytes(env.random, 256)));
+    ops.push_back(send(env, 0, 0, 0x100 * chunk, random_bytes(env.random, 256), static_cast<uint32_t>(chunk)));
   for (int chunk = 0; chunk < 2; ++chunk)
-    ops.push_back(env.host_write(1, static_cast<uint32_t>(chunk), window_base(1, 0) + 0x100 * chunk,
-                                 random_bytes(env.random, 128)));
-  if (!wait_left(rig, memory_of(0, 0, 0), 0)) return stuck(env, "the first write never left the check");
+    ops.push_back(send(env, 1, 0, 0x100 * chunk, random_bytes(env.random, 128), static_cast<uint32_t>(chunk)));
+  if (!wait_left(rig, ops[0])) return stuck(env, "the first write never left the check");
   uint64_t expiry = kNone;
-  for (int id = 0; id < kHosts; ++id) expiry = std::min(expiry, rig.model->expiry_due(id));
-  if (!(result = wait_all(env, ops, timeout + 3000)).empty()) return result;
-  for (const OpPtr& op : ops) {
-    if (!(result = answered(op, Resp::slverr, "write on a hung link")).empty()) return result;
+  for (int id = 0; id < kHosts; ++id) expiry = std::min(expiry, view(rig).expiry_due(id));
+  if (!(result = wait_all(rig, ops, timeout + 3000)).empty()) return result;
+  for (const Sent& sent : ops) {
+    if (!(result = answered(rig, sent, Resp::slverr, "write on a hung link")).empty()) return result;
   }
-  if (rig.model->breaks().size() != 1 || rig.model->breaks()[0].cycle != expiry ||
-      rig.model->breaks()[0].causes != mreg::kTimeoutBit)
+  if (view(rig).breaks().size() != 1 || view(rig).breaks()[0].cycle != expiry ||
+      view(rig).breaks()[0].causes != mreg::kTimeoutBit)
     return "no TIMEOUT break in cycle " + std::to_string(expiry);
   run.figures.push_back("timeout break in cycle " + std::to_string(expiry) + ", " +
-                        std::to_string(rig.model->breaks()[0].failed) + " writes failed");
+                        std::to_string(view(rig).breaks()[0].failed) + " writes failed");
   const uint32_t status = env.mirror_read(mreg::kStatus);
   if (status != (mreg::kTimeoutBit | mreg::kMissedBit)) return "MIRROR_STATUS reads " + hex(status);
   if (env.mirror_read(mreg::kMissed) != 6) return "MIRROR_MISSED does not count the 6 failed writes";
@@ -596,9 +639,8 @@ std::string test_mirror_hang_timeout(TestRun& run) {
   if (!env.run_until([&] { return env.idle(); }, 10000)) return stuck(env, "owed link B never returned");
   if (!(result = expect_idle(env, MirrorState::broken)).empty()) return result;
   if (!(result = taken(env, mreg::kCmd, mreg::kResume, "RESUME after the hang")).empty()) return result;
-  OpPtr after = env.host_write(1, 1, window_base(1, 0) + 0x1000, random_bytes(env.random, 256));
-  if (!env.wait_op(after)) return env.error();
-  if (!(result = answered(after, Resp::okay, "write after RESUME")).empty()) return result;
+  Sent after = send(env, 1, 0, 0x1000, random_bytes(env.random, 256));
+  if (!(result = answered(rig, after, Resp::okay, "write after RESUME")).empty()) return result;
   return close(rig, MirrorState::sync);
 }
 
@@ -613,20 +655,20 @@ std::string test_mirror_hang_en_cleared(TestRun& run) {
   if (!(result = enable(rig, 0x123, timeout)).empty()) return result;
 
   env.link->hang(-1, env.cycle());
-  std::vector<OpPtr> ops;
+  std::vector<Sent> ops;
   for (int chunk = 0; chunk < 16; ++chunk)
-    ops.push_back(env.host_write(0, static_cast<uint32_t>(chunk % 4), window_base(0, 1) + 0x100 * chunk,
-                                 random_bytes(env.random, 256)));
-  if (!wait_left(rig, memory_of(0, 1, 0xF00), 0)) return stuck(env, "the writes never left the check");
+    ops.push_back(send(env, 0, 1, 0x100 * chunk, random_bytes(env.random, 256), static_cast<uint32_t>(chunk % 4)));
+  if (!wait_left(rig, ops[15])) return stuck(env, "the writes never left the check");
   env.run(500);
   env.mirror_write(mreg::kCtrl, 0);
-  if (rig.model->state() != MirrorState::off) return "EN 0 did not enter OFF";
-  if (!(result = wait_all(env, ops, timeout + 3000)).empty()) return result;
+  env.run(2);
+  if (view(rig).state() != MirrorState::off) return "EN 0 did not enter OFF";
+  if (!(result = wait_all(rig, ops, timeout + 3000)).empty()) return result;
 
   uint64_t worst = 0;
   for (int chunk = 0; chunk < 16; ++chunk) {
-    if (!(result = answered(ops[chunk], Resp::slverr, "write on a hung link")).empty()) return result;
-    const MirrorWrite* write = rig.model->latest_write(memory_of(0, 1, 0x100 * chunk), 0);
+    if (!(result = answered(rig, ops[chunk], Resp::slverr, "write on a hung link")).empty()) return result;
+    const MirrorWrite* write = find(rig, ops[chunk]);
     if (!write || !write->mirrored() || !write->failed) return "write " + std::to_string(chunk) + " was not failed";
     const uint64_t bound = std::max(write->fabric_b, write->leave + timeout + 1) + 3;
     if (write->bridge_b > bound)
@@ -636,7 +678,7 @@ std::string test_mirror_hang_en_cleared(TestRun& run) {
   }
   run.figures.push_back("with EN cleared every hung write answered SLVERR at most " + std::to_string(worst) +
                         " cycles after it left the check (MIRROR_TIMEOUT " + std::to_string(timeout) + ")");
-  if (!rig.model->breaks().empty()) return "a timeout in OFF broke the mirror";
+  if (!view(rig).breaks().empty()) return "a timeout in OFF broke the mirror";
   const uint32_t status = env.mirror_read(mreg::kStatus);
   if (status != (mreg::kStaleTimeout | mreg::kMissedBit)) return "MIRROR_STATUS reads " + hex(status);
   if (!(result = refused(env, mreg::kCtrl, mreg::kEn, "EN with owed link B")).empty()) return result;
@@ -650,9 +692,8 @@ std::string test_mirror_hang_en_cleared(TestRun& run) {
   if (!(result = expect_idle(env, MirrorState::off)).empty()) return result;
   if (!(result = taken(env, mreg::kCtrl, mreg::kEn, "EN after the owed B returned")).empty()) return result;
   env.reg_write(0, reg::kGroupBase + reg::kGroupStride + reg::kGroupErr, 1);
-  OpPtr after = env.host_write(0, 1, window_base(0, 1) + 0x2000, random_bytes(env.random, 256));
-  if (!env.wait_op(after)) return env.error();
-  if (!(result = answered(after, Resp::okay, "write after EN")).empty()) return result;
+  Sent after = send(env, 0, 1, 0x2000, random_bytes(env.random, 256));
+  if (!(result = answered(rig, after, Resp::okay, "write after EN")).empty()) return result;
   return close(rig, MirrorState::sync);
 }
 
@@ -663,12 +704,12 @@ std::string aw_in_break_cycle(Rig& rig, TestRun& run) {
   uint64_t delay = 0;
   for (int attempt = 0; attempt < 8; ++attempt) {
     const uint64_t offset = 0x6000 + 0x100 * attempt;
-    const uint64_t memory = memory_of(3, 0, offset);
     const uint64_t submit = env.cycle();
-    OpPtr op = env.host_write(3, 1, window_base(3, 0) + offset, random_bytes(env.random, 256));
+    Sent op = send(env, 3, 0, offset, random_bytes(env.random, 256));
     if (attempt == 0) {
-      if (!env.wait_op(op)) return env.error();
-      const MirrorWrite* write = rig.model->latest_write(memory, 3);
+      std::string result = wait_all(rig, {op});
+      if (!result.empty()) return result;
+      const MirrorWrite* write = find(rig, op);
       if (!write) return "model lost the calibration write";
       delay = write->bridge_aw - submit;
       continue;
@@ -678,19 +719,20 @@ std::string aw_in_break_cycle(Rig& rig, TestRun& run) {
     env.set_mirror_link(false);
     env.run(4);
     env.set_mirror_link(true);
-    if (!env.wait_op(op)) return env.error();
-    const MirrorWrite* write = rig.model->latest_write(memory, 3);
+    std::string result = wait_all(rig, {op});
+    if (!result.empty()) return result;
+    const MirrorWrite* write = find(rig, op);
     if (!write) return "model lost the write";
     delay = write->bridge_aw - submit;
     if (!env.run_until([&] { return env.idle(); }, 5000)) return stuck(env, "ports not idle");
-    const bool hit = !rig.model->breaks().empty() && rig.model->breaks().back().cycle == write->leave;
+    const bool hit = !view(rig).breaks().empty() && view(rig).breaks().back().cycle == write->leave;
     if (hit) {
       if (write->treatment != Treatment::broken) return "AW leaving in the break cycle not broken";
-      const std::string answer = answered(op, Resp::slverr, "write leaving in the break cycle");
+      const std::string answer = answered(rig, op, Resp::slverr, "write leaving in the break cycle");
       if (!answer.empty()) return answer;
       run.figures.push_back("AW left the check in the break cycle " + std::to_string(write->leave));
     }
-    std::string result = taken(env, mreg::kCmd, mreg::kResume, "RESUME after a link-down");
+    result = taken(env, mreg::kCmd, mreg::kResume, "RESUME after a link-down");
     if (!result.empty()) return result;
     if (hit) return {};
   }
@@ -710,32 +752,31 @@ std::string test_mirror_break_cycle_b(TestRun& run) {
 
   // timeout: release the hung B in the cycle before the expiry
   env.link->hang(0, env.cycle());
-  OpPtr first = env.host_write(0, 1, window_base(0, 0) + 0x000, random_bytes(env.random, 256));
-  OpPtr second = env.host_write(0, 2, window_base(0, 0) + 0x100, random_bytes(env.random, 256));
-  const MirrorWrite* oldest = wait_left(rig, memory_of(0, 0, 0x000), 0);
+  Sent first = send(env, 0, 0, 0x000, random_bytes(env.random, 256));
+  Sent second = send(env, 0, 0, 0x100, random_bytes(env.random, 256), 2);
+  const MirrorWrite* oldest = wait_left(rig, first);
   if (!oldest) return stuck(env, "first write never left the check");
   const uint64_t expiry = oldest->leave + timeout + 1;
   while (env.cycle() < expiry - 1 && env.error().empty()) env.step();
   env.link->release(0);
-  if (!(result = wait_all(env, {first, second})).empty()) return result;
-  oldest = rig.model->latest_write(memory_of(0, 0, 0x000), 0);
+  if (!(result = wait_all(rig, {first, second})).empty()) return result;
+  oldest = find(rig, first);
   if (oldest->link_b != expiry - 1)
     return "link B of the oldest write in cycle " + cycle_text(oldest->link_b) + ", not " + std::to_string(expiry - 1) +
            ", so the case was not reached";
-  if (rig.model->breaks().size() != 1 || rig.model->breaks()[0].cycle != expiry || !rig.model->breaks()[0].matched[0])
+  if (view(rig).breaks().size() != 1 || view(rig).breaks()[0].cycle != expiry || !view(rig).breaks()[0].matched[0])
     return "no timeout break in cycle " + std::to_string(expiry) + " with the link B matched in it";
-  if (!(result = answered(first, Resp::okay, "write whose link B came in the break cycle")).empty()) return result;
-  if (!(result = answered(second, Resp::slverr, "younger write failed by the timeout")).empty()) return result;
+  if (!(result = answered(rig, first, Resp::okay, "write whose link B came in the break cycle")).empty()) return result;
+  if (!(result = answered(rig, second, Resp::slverr, "younger write failed by the timeout")).empty()) return result;
   if (!env.run_until([&] { return env.idle(); }, 10000)) return stuck(env, "owed link B never returned");
   if (!(result = expect_idle(env, MirrorState::broken)).empty()) return result;
   if (!(result = taken(env, mreg::kCmd, mreg::kResume, "RESUME after the timeout break")).empty()) return result;
   env.mirror_write(mreg::kStatus, mreg::kStatusMask);
-  std::vector<OpPtr> traffic;
-  for (int chunk = 0; chunk < 4; ++chunk)
-    traffic.push_back(env.host_write(chunk, 1, window_base(chunk, 0) + 0x4000, random_bytes(env.random, 256)));
-  if (!(result = wait_all(env, traffic)).empty()) return result;
-  for (const OpPtr& op : traffic) {
-    if (!(result = answered(op, Resp::okay, "mirrored write after RESUME")).empty()) return result;
+  std::vector<Sent> traffic;
+  for (int chunk = 0; chunk < 4; ++chunk) traffic.push_back(send(env, chunk, 0, 0x4000, random_bytes(env.random, 256)));
+  if (!(result = wait_all(rig, traffic)).empty()) return result;
+  for (const Sent& sent : traffic) {
+    if (!(result = answered(rig, sent, Resp::okay, "mirrored write after RESUME")).empty()) return result;
   }
   run.figures.push_back("timeout break in cycle " + std::to_string(expiry) + " with the link B of cycle " +
                         std::to_string(expiry - 1) + " matched in it");
@@ -754,34 +795,33 @@ std::string test_mirror_break_cycle_b(TestRun& run) {
     }
     return false;
   };
-  OpPtr third = env.host_write(0, 1, window_base(0, 0) + 0x200, random_bytes(env.random, 256));
-  OpPtr fourth = env.host_write(0, 2, window_base(0, 0) + 0x300, random_bytes(env.random, 256));
-  if (!wait_left(rig, memory_of(0, 0, 0x300), 0)) return stuck(env, "writes never left the check");
+  Sent third = send(env, 0, 0, 0x200, random_bytes(env.random, 256));
+  Sent fourth = send(env, 0, 0, 0x300, random_bytes(env.random, 256), 2);
+  if (!wait_left(rig, fourth)) return stuck(env, "writes never left the check");
   env.run(800);
   fall = env.cycle() + 3;
   if (!env.run_until([&] { return dropped; }, 100)) return "the link never fell";
   env.run(100);
   env.link->hold_b = nullptr;
   env.set_mirror_link(true);
-  if (!(result = wait_all(env, {third, fourth})).empty()) return result;
-  const MirrorWrite* held = rig.model->latest_write(memory_of(0, 0, 0x200), 0);
+  if (!(result = wait_all(rig, {third, fourth})).empty()) return result;
+  const MirrorWrite* held = find(rig, third);
   if (!held || held->link_b != fall || held->link_resp != Resp::okay)
     return "OKAY link B in cycle " + cycle_text(held ? held->link_b : kNone) + ", not in the fall cycle " +
            std::to_string(fall) + ", so the case was not reached";
-  if (rig.model->breaks().size() != 2 || rig.model->breaks()[1].cycle != fall + 1 ||
-      !rig.model->breaks()[1].matched[0] || rig.model->breaks()[1].causes != mreg::kLinkDown)
+  if (view(rig).breaks().size() != 2 || view(rig).breaks()[1].cycle != fall + 1 || !view(rig).breaks()[1].matched[0] ||
+      view(rig).breaks()[1].causes != mreg::kLinkDown)
     return "no LINK_DOWN break in cycle " + std::to_string(fall + 1) + " with the link B matched in it";
-  if (!(result = answered(third, Resp::okay, "write whose link B came in the fall cycle")).empty()) return result;
-  if (!(result = answered(fourth, Resp::slverr, "younger write failed by the link-down")).empty()) return result;
+  if (!(result = answered(rig, third, Resp::okay, "write whose link B came in the fall cycle")).empty()) return result;
+  if (!(result = answered(rig, fourth, Resp::slverr, "younger write failed by the link-down")).empty()) return result;
   if (!env.run_until([&] { return env.idle(); }, 10000)) return stuck(env, "owed link B never returned");
   if (!(result = expect_idle(env, MirrorState::broken)).empty()) return result;
   if (!(result = taken(env, mreg::kCmd, mreg::kResume, "RESUME after the link-down break")).empty()) return result;
   traffic.clear();
-  for (int chunk = 0; chunk < 4; ++chunk)
-    traffic.push_back(env.host_write(chunk, 1, window_base(chunk, 0) + 0x5000, random_bytes(env.random, 256)));
-  if (!(result = wait_all(env, traffic)).empty()) return result;
-  for (const OpPtr& op : traffic) {
-    if (!(result = answered(op, Resp::okay, "mirrored write after RESUME")).empty()) return result;
+  for (int chunk = 0; chunk < 4; ++chunk) traffic.push_back(send(env, chunk, 0, 0x5000, random_bytes(env.random, 256)));
+  if (!(result = wait_all(rig, traffic)).empty()) return result;
+  for (const Sent& sent : traffic) {
+    if (!(result = answered(rig, sent, Resp::okay, "mirrored write after RESUME")).empty()) return result;
   }
   run.figures.push_back("link-down break in cycle " + std::to_string(fall + 1) + " with the OKAY link B of cycle " +
                         std::to_string(fall) + " matched in it");
@@ -801,10 +841,10 @@ std::string test_mirror_resume_refused(TestRun& run) {
 
   const uint64_t offset = 0x4400;
   env.link->hang(1, env.cycle());
-  OpPtr stale = env.host_write(1, 1, window_base(1, kSharedWindow) + offset, random_bytes(env.random, 256));
-  if (!env.wait_op(stale, timeout + 3000)) return env.error();
-  if (!(result = answered(stale, Resp::slverr, "write timed out on the link")).empty()) return result;
-  if (rig.model->breaks().size() != 1) return "the timeout did not break the mirror";
+  Sent stale = send(env, 1, kSharedWindow, offset, random_bytes(env.random, 256));
+  if (!(result = wait_all(rig, {stale}, timeout + 3000)).empty()) return result;
+  if (!(result = answered(rig, stale, Resp::slverr, "write timed out on the link")).empty()) return result;
+  if (view(rig).breaks().size() != 1) return "the timeout did not break the mirror";
   if (!(result = refused(env, mreg::kCmd, mreg::kResume, "RESUME with a copy owed")).empty()) return result;
   const uint32_t state = env.mirror_read(mreg::kState);
   if (((state >> mreg::kOwedShift) & mreg::kCountMask) != 1)
@@ -814,14 +854,13 @@ std::string test_mirror_resume_refused(TestRun& run) {
   env.link->release(1);
   if (!env.run_until([&] { return env.link->idle(); }, 5000)) return stuck(env, "owed link B never returned");
   env.run(4);
-  const MirrorWrite* owed = rig.model->latest_write(kShared + offset, 1);
+  const MirrorWrite* owed = find(rig, stale);
   if (!owed || owed->link_resp != Resp::okay) return "the owed copy did not land OKAY, so the case was not reached";
   if (!(result = taken(env, mreg::kCmd, mreg::kResume, "RESUME after the owed B")).empty()) return result;
 
   const std::vector<uint8_t> data = random_bytes(env.random, 256);
-  OpPtr later = env.host_write(2, 1, window_base(2, kSharedWindow) + offset, data);
-  if (!env.wait_op(later)) return env.error();
-  if (!(result = answered(later, Resp::okay, "write of another host after RESUME")).empty()) return result;
+  Sent later = send(env, 2, kSharedWindow, offset, data);
+  if (!(result = answered(rig, later, Resp::okay, "write of another host after RESUME")).empty()) return result;
   if (!env.run_until([&] { return env.idle(); }, 5000)) return stuck(env, "ports not idle");
   if (!(result = in_image(env.fabric->image(), "local image", kShared + offset, data)).empty()) return result;
   if (!(result = in_image(env.partner_image(), "partner image", kShared + offset, data)).empty()) return result;
@@ -841,13 +880,13 @@ std::string test_mirror_broken_then_resume(TestRun& run) {
   env.run(20);
   env.set_mirror_link(true);
   env.run(5);
-  if (rig.model->state() != MirrorState::broken) return "the link-down did not break the mirror";
+  if (view(rig).state() != MirrorState::broken) return "the link-down did not break the mirror";
 
   const uint64_t target = memory_of(0, 1, 0x6000);
   bool holding = true;
   env.fabric->hold_b = [&](const MemWrite& write) { return holding && write.addr == target; };
-  OpPtr broken = env.host_write(0, 1, window_base(0, 1) + 0x6000, random_bytes(env.random, 256));
-  const MirrorWrite* write = wait_left(rig, target, 0);
+  Sent broken = send(env, 0, 1, 0x6000, random_bytes(env.random, 256));
+  const MirrorWrite* write = wait_left(rig, broken);
   if (!write) return stuck(env, "the write never left the check");
   if (write->treatment != Treatment::broken) return "write in BROKEN not treated as broken";
   env.run(400);
@@ -855,10 +894,10 @@ std::string test_mirror_broken_then_resume(TestRun& run) {
     return result;
   const uint64_t resumed = env.cycle() - 1;
   holding = false;
-  if (!env.wait_op(broken)) return env.error();
+  if (!(result = wait_all(rig, {broken})).empty()) return result;
   env.fabric->hold_b = nullptr;
   if (write->fabric_b <= resumed) return "fabric B came before the RESUME, so the case was not reached";
-  if (!(result = answered(broken, Resp::slverr, "broken write completed in SYNC")).empty()) return result;
+  if (!(result = answered(rig, broken, Resp::slverr, "broken write completed in SYNC")).empty()) return result;
   if (!(env.reg_read_wait(0, reg::kGroupBase + reg::kGroupStride + reg::kGroupErr) & 1))
     return "GRP_ERR of group 1 clear after a broken write";
   env.reg_write(0, reg::kFlushReq, (1u << 16) | 0x19);
@@ -880,22 +919,23 @@ std::string test_mirror_en_unmirrored_outstanding(TestRun& run) {
   const uint64_t offset = 0x7700;
   bool holding = true;
   env.fabric->hold_b = [&](const MemWrite& write) { return holding && write.addr == kShared + offset; };
-  OpPtr plain = env.host_write(0, 1, window_base(0, kSharedWindow) + offset, random_bytes(env.random, 256));
-  const MirrorWrite* first = wait_left(rig, kShared + offset, 0);
+  Sent plain = send(env, 0, kSharedWindow, offset, random_bytes(env.random, 256));
+  const MirrorWrite* first = wait_left(rig, plain);
   if (!first || first->treatment != Treatment::plain) return stuck(env, "plain write never left the check");
   if (!(result = enable(rig, 0x2EE)).empty()) return result;
 
   const std::vector<uint8_t> data = random_bytes(env.random, 256);
-  OpPtr mirrored = env.host_write(1, 1, window_base(1, kSharedWindow) + offset, data);
+  Sent mirrored = send(env, 1, kSharedWindow, offset, data);
   env.run(600);
-  const MirrorWrite* second = rig.model->latest_write(kShared + offset, 1);
+  const MirrorWrite* second = find(rig, mirrored);
   if (!second) return "host 1's write never reached the engine";
   if (second->leave != kNone) return "mirrored write left while the unmirrored one to its block was outstanding";
   holding = false;
-  if (!(result = wait_all(env, {plain, mirrored})).empty()) return result;
+  if (!(result = wait_all(rig, {plain, mirrored})).empty()) return result;
   env.fabric->hold_b = nullptr;
+  view(rig);
   if (!second->mirrored() || second->leave <= first->bridge_b) return "mirrored write not held until the other's B";
-  if (!(result = answered(mirrored, Resp::okay, "mirrored write")).empty()) return result;
+  if (!(result = answered(rig, mirrored, Resp::okay, "mirrored write")).empty()) return result;
   if (!env.run_until([&] { return env.idle(); }, 5000)) return stuck(env, "ports not idle");
   if (!(result = in_image(env.fabric->image(), "local image", kShared + offset, data)).empty()) return result;
   if (!(result = in_image(env.partner_image(), "partner image", kShared + offset, data)).empty()) return result;
@@ -916,13 +956,13 @@ std::string test_mirror_fabric_error(TestRun& run) {
   const uint64_t target = memory_of(0, 1, 0x1200);
   env.fabric->fail_b = [&](const MemWrite& write) { return write.addr == target; };
   const std::vector<uint8_t> data = random_bytes(env.random, 256);
-  OpPtr failed = env.host_write(0, 1, window_base(0, 1) + 0x1200, data);
-  OpPtr good = env.host_write(0, 2, window_base(0, 1) + 0x1300, random_bytes(env.random, 256));
-  if (!(result = wait_all(env, {failed, good})).empty()) return result;
+  Sent failed = send(env, 0, 1, 0x1200, data);
+  Sent good = send(env, 0, 1, 0x1300, random_bytes(env.random, 256), 2);
+  if (!(result = wait_all(rig, {failed, good})).empty()) return result;
   env.fabric->fail_b = nullptr;
-  if (!(result = answered(failed, Resp::slverr, "write with a fabric error")).empty()) return result;
-  if (!(result = answered(good, Resp::okay, "write after it")).empty()) return result;
-  if (!rig.model->breaks().empty()) return "a fabric error broke the mirror";
+  if (!(result = answered(rig, failed, Resp::slverr, "write with a fabric error")).empty()) return result;
+  if (!(result = answered(rig, good, Resp::okay, "write after it")).empty()) return result;
+  if (!view(rig).breaks().empty()) return "a fabric error broke the mirror";
   if (env.mirror_read(mreg::kMissed) != 1) return "MIRROR_MISSED does not count the fabric error";
   if (env.mirror_read(mreg::kStatus) != mreg::kMissedBit) return "MIRROR_STATUS does not show MISSED alone";
   if (!env.run_until([&] { return env.idle(); }, 5000)) return stuck(env, "ports not idle");
@@ -1005,16 +1045,16 @@ std::string test_mirror_registers(TestRun& run) {
 
   // with a link burst outstanding in OFF
   env.link->hang(0, env.cycle());
-  OpPtr hung = env.host_write(0, 1, window_base(0, 0) + 0x300, random_bytes(env.random, 64));
-  if (!wait_left(rig, memory_of(0, 0, 0x300), 0)) return stuck(env, "write never left the check");
+  Sent hung = send(env, 0, 0, 0x300, random_bytes(env.random, 64));
+  if (!wait_left(rig, hung)) return stuck(env, "write never left the check");
   if (!(result = taken(env, mreg::kCtrl, 0, "EN 0 in SYNC")).empty()) return result;
   if (!(result = refused(env, mreg::kBase, 0x5A5, "MIRROR_BASE with a link burst outstanding")).empty()) return result;
   if (!(result = refused(env, mreg::kTimeout, 2000, "MIRROR_TIMEOUT with a link burst outstanding")).empty())
     return result;
   if (!(result = refused(env, mreg::kCtrl, mreg::kEn, "EN with a link burst outstanding")).empty()) return result;
   env.link->release(0);
-  if (!env.wait_op(hung)) return env.error();
-  if (!(result = answered(hung, Resp::okay, "mirrored write completed in OFF")).empty()) return result;
+
+  if (!(result = answered(rig, hung, Resp::okay, "mirrored write completed in OFF")).empty()) return result;
   if (!env.run_until([&] { return env.idle(); }, 2000)) return stuck(env, "ports not idle");
   if (!(result = taken(env, mreg::kTimeout, 2000, "MIRROR_TIMEOUT in OFF when idle")).empty()) return result;
 
@@ -1027,9 +1067,9 @@ std::string test_mirror_registers(TestRun& run) {
   const uint64_t fall = env.cycle();
   access_at(env, fall + 1, mreg::kStatus, true, mreg::kLinkDown);
   env.set_mirror_link(true);
-  if (rig.model->breaks().empty() || rig.model->breaks().back().cycle != fall + 1)
-    return "the break was not in cycle " + std::to_string(fall + 1);
   env.run(2);
+  if (view(rig).breaks().empty() || view(rig).breaks().back().cycle != fall + 1)
+    return "the break was not in cycle " + std::to_string(fall + 1);
   const uint32_t status = env.mirror_read(mreg::kStatus);
   if (status != mreg::kLinkDown) return "MIRROR_STATUS reads " + hex(status) + " after a W1C in the break cycle";
   if (!env.mirror_irq()) return "mirror_irq low with LINK_DOWN and its enable set";
@@ -1051,31 +1091,32 @@ std::string test_mirror_registers(TestRun& run) {
   const uint16_t commands[] = {mreg::kCmd, mreg::kCtrl, mreg::kCtrl};
   const uint32_t values[] = {mreg::kResume, mreg::kEn, 0};
   for (int index = 0; index < 3; ++index) {
-    OpPtr hung_write;
+    Sent hung_write;
     if (index == 2) {
       env.link->hang(0, env.cycle());
-      hung_write = env.host_write(0, 1, window_base(0, 0) + 0x700, random_bytes(env.random, 64));
-      if (!wait_left(rig, memory_of(0, 0, 0x700), 0)) return stuck(env, "write never left the check");
+      hung_write = send(env, 0, 0, 0x700, random_bytes(env.random, 64));
+      if (!wait_left(rig, hung_write)) return stuck(env, "write never left the check");
     }
     env.set_mirror_link(false);
     const uint64_t down = env.cycle();
     ApbOpPtr op = access_at(env, down + 1, commands[index], true, values[index]);
     env.set_mirror_link(true);
-    if (rig.model->breaks().empty() || rig.model->breaks().back().cycle != down + 1)
+    env.run(2);
+    if (view(rig).breaks().empty() || view(rig).breaks().back().cycle != down + 1)
       return "no break in cycle " + std::to_string(down + 1);
     if (op->slverr != (index == 0))
       return std::string("write ") + std::to_string(index) + " in the break cycle " +
              (op->slverr ? "refused" : "taken");
     const MirrorState expected = index == 2 ? MirrorState::off : MirrorState::broken;
-    if (rig.model->state() != expected)
+    if (view(rig).state() != expected)
       return std::string("state after a write in the break cycle is not ") + model::state_name(expected);
     if (index == 2) {
-      const model::MirrorBreak& last = rig.model->breaks().back();
+      const model::MirrorBreak& last = view(rig).breaks().back();
       if (!last.en_cleared || last.failed != 1 || last.causes != mreg::kLinkDown)
         return "EN 0 in the break cycle: the break did not fail the waiting write with LINK_DOWN";
       env.link->release(0);
-      if (!env.wait_op(hung_write)) return env.error();
-      if (!(result = answered(hung_write, Resp::slverr, "write failed by the break")).empty()) return result;
+
+      if (!(result = answered(rig, hung_write, Resp::slverr, "write failed by the break")).empty()) return result;
     }
     if (!env.run_until([&] { return env.idle(); }, 5000)) return stuck(env, "ports not idle");
     if ((env.mirror_read(mreg::kStatus) & mreg::kLinkDown) == 0) return "LINK_DOWN not set by the break";
