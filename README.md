@@ -10,6 +10,11 @@ warns that input power is failing, or firmware asks for a planned shutdown, it c
 every accepted host write is protected, writes a 128-byte drain log into the fabric and tells the power controller
 that the appliance may lose power.
 
+The second companion block, the synchronous mirroring engine `gdv_mirror`, sits between the bridge's memory port and
+the fabric. It copies every persistent write to a partner appliance over a mirror link and answers the bridge only
+once both copies are protected, so a successful flush record means that the data is durable in both appliances. The
+engine is not yet part of a release: its coverage, proofs and mutant closure are still to be done.
+
 ```
             host 0..3 AXI slave (256b)                         host 0..3 AXI master (256b)
                    |                                                    ^
@@ -30,6 +35,10 @@ that the appliance may lose power.
     +----v------------v-----+
     |     gdv_outbound      |<--- firmware AXI slave (256b)
     +-----------------------+---> host AXI masters
+
+  memory AXI master --> +------------+ --- AW/W/AR, B/R ---> fabric
+    of gdv_top          | gdv_mirror | --- AW/W, B --------> mirror link (64-bit address)
+                        +------------+ <--- APB (engine registers), mirror_link_up
 
   pwr_fail_n --> +-----------+ <--- APB (sequencer registers)
                  | gdv_drain |--- quiesce req/ack, status ---> gdv_top
@@ -66,6 +75,11 @@ Each feature below is exercised by the tests named in doc/test_plan.rst.
   pending flush has completed, and a two-beat persistent log records each group's sequences, last status and pending
   errors and each host's outstanding work. DRAIN_LIMIT and LOG_LIMIT bound the waits, RELEASE reopens the hosts, and
   DRAIN_LOG_ID ties a log to its boot.
+- The synchronous mirroring engine: persistent writes copied to the partner while the state is SYNC, an exact
+  256-entry overlap check that holds a mirrored write behind another host's outstanding write to the same 256-byte
+  block, per-host completion rings that answer the bridge only after the fabric's and the partner's B, a break on a
+  link error, a link-down or MIRROR_TIMEOUT that fails the waiting writes with SLVERR and counts the link Bs they
+  still owe, a timeout in every state, and SYNC entered only with the link up and no link burst outstanding.
 
 ## Running
 
@@ -73,18 +87,20 @@ Each feature below is exercised by the tests named in doc/test_plan.rst.
 make lint elab test coverage formal mutants
 ```
 
-This is the command that CI runs. `make lint` runs Verilator with `-Wall` and slang on the bridge and on the drain
-sequencer, each at full size and at the reduced size used by the proofs, and checks that `rtl/` is formatted as
-Verible formats it. `make elab` reads the bridge and the sequencer with the synthesis tool and refuses latches,
+This is the command that CI runs. `make lint` runs Verilator with `-Wall` and slang on the bridge, the drain
+sequencer and the mirroring engine, each at full size and at the reduced size used by the proofs, and checks that `rtl/` is formatted as
+Verible formats it. `make elab` reads the three tops with the synthesis tool and refuses latches,
 combinational loops and undriven or multiply driven nets. The top-level tests run on a testbench top that joins the
-bridge, the sequencer and the fabric model.
+bridge, the sequencer, the engine, the fabric model and a link controller model with its partner image. Every test
+of the bridge and the sequencer runs with the engine present and mirroring off.
 `make test` runs the unit testbenches, the reference model's self-test and the top-level suite, and ends with a line
 `N passed, N failed`. `make coverage` measures line and branch coverage of `rtl/` with Verilator over the same tests
 and checks the test plan's cover points and the checkers' cover properties. `make formal` runs the proofs and their
 concurrent twins in simulation, and `make mutants` runs the 40 deliberate test bugs of the mutant table.
 
-Outside CI, `make synth` synthesizes the bridge and the drain sequencer at full size for ASAP7, `make pnr` lays out
-the seven bridge units and the whole sequencer (`PNR_UNITS` names a subset) and then runs `make equiv` (equivalence
+Outside CI, `make synth` synthesizes the bridge, the drain sequencer and the engine at full size for ASAP7,
+`make pnr` lays out the seven bridge units, the whole sequencer and the engine's four units one by one (`PNR_UNITS`
+names a subset) and then runs `make equiv` (equivalence
 of each unit's routed netlist with its RTL) and `make gate` (the synthesized bridge and sequencer at gate level),
 `make model` runs the protocol models and `make mutant-equiv` the equivalence proofs of three mutant rows. The tools
 that run each step, and their versions, are listed in tools/README.rst.
@@ -93,6 +109,8 @@ that run each step, and their versions, are listed in tools/README.rst.
 
 - doc/interface.rst: ports, registers and behaviour of the bridge, the reference for verification.
 - doc/drain.rst: ports, registers, sequence and log of the drain sequencer.
+- doc/mirror.rst: treatment of writes, overlap check, completion, states, break and registers of the mirroring
+  engine.
 - doc/design_review.rst: the cases found in the plan and the tests that cover them.
 - doc/test_plan.rst: features, tests, cover points and coverage.
 - doc/synthesis.rst: synthesis, timing margin, layout, equivalence and gate level.
