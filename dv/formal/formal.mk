@@ -6,7 +6,7 @@ JOBS ?= 4
 FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_PROOFS ?= $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
-FORMAL_SIM_UNITS := wr_tracker flush drain
+FORMAL_SIM_UNITS := wr_tracker flush drain mirror_join mirror_hazard
 FORMAL_TOP_TESTS := $(sort $(filter drain_%,$(shell sed 's/\#.*//' dv/tests/cases/regression.list)))
 FORMAL_SIM_SEED ?= 1
 FORMAL_TIME_LIMIT ?= 420
@@ -28,9 +28,11 @@ formal:
 	@cat $(RESULTS)/formal.txt
 	@! grep -qv '^PASS ' $(RESULTS)/formal.txt
 
-# the top-level proof, the tracker proofs and the tracker testbench take longest, so they start first
+# the top-level proof, the tracker proofs, the mirroring completion proofs and the tracker testbench take longest,
+# so they start first
 formal-run: $(filter %/top_quiesce.verdict %/wr_tracker_epochs.verdict %/wr_tracker_idle.verdict \
-                     %/wr_tracker_reads.verdict %/sim_wr_tracker.verdict,$(FORMAL_VERDICTS)) \
+                     %/wr_tracker_reads.verdict %/mirror_join_order.verdict %/mirror_join_answer.verdict \
+                     %/sim_wr_tracker.verdict,$(FORMAL_VERDICTS)) \
             $(FORMAL_VERDICTS)
 
 # sby takes its file paths from the current directory, so it runs from dv/formal. the kind of proof and its
