@@ -3,8 +3,9 @@ Glendive-NTB top-level test plan
 
 The top-level tests run the whole block in one C++ harness, built with Verilator or with the simulator's
 Verilator-compatible mode (see the tools folder). Four host models drive the inbound
-slaves, four host memories answer on the outbound masters, a fabric model serves the memory port, and an APB model
-programs the management file. Monitors on every channel check the AXI handshake rules and pass every completed
+slaves, four host memories answer on the outbound masters, a fabric model serves the memory port behind the
+mirroring engine, a link controller with its partner appliance serves the mirror link, and an APB model programs the
+management file. Monitors on every channel check the AXI handshake rules and pass every completed
 transfer to the reference model, which predicts memory images, records, faults and responses from the interface
 specification. A scoreboard in the harness checks the invariants of the block on its own, without the model.
 
@@ -40,9 +41,28 @@ Testbench
    * - Firmware model
      - AXI master on ``fw_*``, idle unless a test uses it.
    * - Testbench top
-     - ``gdv_tb_top`` joins the bridge and the drain sequencer. It keeps every port of the bridge under its own name,
-       joins the quiesce and status ports inside, and shows the quiesce request and acknowledge as outputs that the
-       harness only watches.
+     - ``gdv_tb_top`` joins the bridge, the drain sequencer and the mirroring engine. It keeps every port of the
+       bridge under its own name, except the memory port, which goes through the engine. The engine's fabric side is
+       ``mem_*``, so the fabric model sees it in place of the bridge. The bridge's own memory port is shown as
+       ``bmem_*`` outputs, and the quiesce request and acknowledge as outputs, all of which the harness only watches.
+   * - Bridge memory port
+     - The scoreboard and the reference model of the bridge take the bursts, the B responses and the reads on
+       ``bmem_*``, which is what the bridge sent and the response it got. With mirroring on, that B can differ from
+       the fabric's.
+   * - Link controller
+     - AXI write slave on ``link_*`` (64-bit address) that drives ``mirror_link_up``, high from reset. It keeps same-ID
+       order and answers every burst once, a uniform 160 to 426 cycles after its last W beat unless the test sets
+       other bounds, with random AWREADY and WREADY. A test can hold B of one ID or of every ID from a given cycle
+       until it releases them, fail or hold selected bursts, and drop and raise the link. A burst not answered when
+       the link drops, or taken while it is down, gets SLVERR 8 to 40 cycles after its last W beat or the drop,
+       whichever is later. Bits 63:52 of every link address must equal the MIRROR_BASE that the test set, and AWUSER
+       must be set.
+   * - Partner image
+     - Bytes of every OKAY link burst at its B, at the address with bits 63:52 cleared, so that it compares with the
+       fabric's protected image. A global reset clears the controller's outstanding bursts and keeps the image. A copy
+       is taken with the fabric's power-fail snapshot.
+   * - Mirror APB
+     - A third APB requester on the engine's ``mirror_apb_*`` port, with ``mirror_irq`` watched as a level.
    * - Power supply
      - Drives ``pwr_fail_n`` between clock edges, with warnings and pulses of a given number of cycles, including
        pulses that no clock edge sees.
@@ -55,7 +75,9 @@ Testbench
    * - Monitors
      - VALID held until READY and a stable payload while waiting, on every channel that the block drives. No VALID
        or READY output while ``rst_n`` is low. WLAST and RLAST on the beat that AxLEN gives. No B or R without an
-       outstanding request of that ID. Memory bursts are INCR with 64-byte beats and never cross 4 KiB.
+       outstanding request of that ID. Memory bursts are INCR with 64-byte beats and never cross 4 KiB. The same
+       rules hold on both sides of the mirroring engine, on the link port and on the engine's APB, and link BREADY is
+       high from the first cycle out of reset.
 
 Every random choice comes from the seed given with ``+seed=N``. The flops start from random values
 (``+verilator+rand+reset+2``), and assertions in the bound checkers are on.
@@ -98,7 +120,8 @@ Scoreboard checks
      - A read returns, for every byte, the value of the last write of the same host accepted before it, or the
        fabric's initial value. Tests never write bytes that a read in flight covers.
    * - Nothing left outstanding
-     - At the end every port is idle, and a final register read of each host is answered.
+     - At the end every port is idle, the link port included, and a final register read of each host is answered.
+       The hang check also fails a test whose link holds bursts with no B for the same number of cycles.
 
 Running and debugging
 ---------------------
@@ -291,7 +314,9 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
        to 24 cycles after them. The ordering point takes the host writes one per cycle, so SPAD[3] ends with the
        value of one host until the APB write lands with or after the last of them, and with the APB value from then
        on, with a single switch. The landing of a free host write, and of one queued behind a memory write with its B
-       held and 0, 1 or 2 scratchpad writes, is then measured against APB. Three hosts held that way and released in
+       held and 0, 1 or 2 scratchpad writes, is then measured against APB. The fabric releases a held B early by
+       the mirroring engine's B latency, measured once on a quiet port, so that the bridge sees it in the planned
+       cycle. Three hosts held that way and released in
        consecutive cycles, and a fourth issued freely, land in one cycle together with APB (five sources), in three
        assignments of the roles. Every host and APB must read the value of the last write to land, with host 0, 1,
        2, 3 and APB applied in that order within one cycle, and five scratchpads written in that cycle each keep
@@ -391,7 +416,8 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
      - Each other host loses at most 5%
    * - perf_flush_latency
      - Outbound idle, GRP_COALESCE 0. Sixteen rounds of one write and a flush, once with FLUSH_REQ and once with
-       FLUSH_SYNC.
+       FLUSH_SYNC. The latency is taken from the B on the bridge's memory port, and the figure from the fabric's B is
+       reported beside it.
      - Record AW at most 20 cycles and FLUSH_SYNC R at most 12 cycles after the covered memory B
    * - perf_unaligned
      - All hosts write back-to-back 256-byte bursts at offset 0xC0, so every write takes two segments, over 50,000
@@ -500,6 +526,261 @@ exact log and its AW, the log B outcome, ``drain_done``, ``drain_ok``, the seque
 ``drain_irq``. At the snapshot the scoreboard checks that a clean drain holds every persistent write accepted before
 the drain point with an OKAY B, and that every flush the log shows completed with success has its group's earlier
 persistent writes in the snapshot.
+
+.. list-table:: Mirroring system tests
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - mirror_smoke
+     - MIRROR_BASE 0x5A3 and EN in OFF, then every host writes 256-byte and 40-byte bursts to its four persistent
+       windows, a plain write and a flush.
+     - SYNC read back. Every write OKAY and its bytes in both images, the plain one only in the local image, one
+       link burst per persistent memory burst at the partner address, the images equal, and MIRROR_MISSED,
+       MIRROR_HELD and MIRROR_STATUS zero.
+   * - perf_mirror_throughput
+     - Mirroring on, all hosts write back-to-back 256-byte bursts to random blocks of their own window, fabric and
+       partner B after 300 to 800 ns, measured over 200,000 cycles after 5,000 cycles of warm-up.
+     - Memory W utilization of at least 92%, MIRROR_HELD zero. Link W utilization and MIRROR_HELD reported.
+   * - perf_mirror_isolation
+     - As perf_mirror_throughput with MIRROR_TIMEOUT 0x40000, two runs with the same seed. In the second, the link
+       holds every B of ID 0 for 26,653 cycles (50 us), and the write bytes of hosts 1 to 3 are compared over that
+       window.
+     - Each other host loses at most 5%
+   * - drain_mirror_load
+     - Four hosts write back-to-back 256-byte bursts to fresh blocks with mirroring on, B after 300 to 800 ns, then
+       a power-fail drain and the release.
+     - Clean log with no error, ``drain_ok`` high, every write accepted before the drain point in both snapshots, and
+       the images equal at the end.
+   * - drain_mirror_hang
+     - Every link B held, MIRROR_TIMEOUT 6,000 and DRAIN_LIMIT 40,000, hosts 0 and 2 write groups 1 and 3, then
+       START. Afterwards the link is released and RESUME written.
+     - The quiesce is acknowledged, the writes get SLVERR, the log shows error pending for exactly those groups,
+       ``drain_ok`` is low, the engine is BROKEN with TIMEOUT and MISSED set, MIRROR_MISSED counts every failed burst
+       and ``mirror_irq`` is high. RESUME is taken once the owed B have returned.
+   * - mirror_host_link_down
+     - A host link drops for 50 cycles in mid-burst while that host and the others write with mirroring on.
+     - The cut write gets SLVERR, every burst that reached the engine is mirrored and answered, and the images equal.
+   * - mirror_reset_midtraffic
+     - Global reset with mirrored traffic and link bursts in flight, and accesses on the bridge and the engine's APB
+       in the first cycle after it. Then mirroring again with random traffic.
+     - The engine's reset values, OFF, and with mirroring back on every burst mirrored and the images equal.
+
+In the mirroring tests every persistent burst on the bridge memory port while the engine is in SYNC is paired with
+the next link burst, which must carry its ID, length, bytes and the partner address. Its B to the bridge must come
+after the fabric B and the link B, and be the fabric's error if there is one, otherwise SLVERR if the link B was not
+OKAY, otherwise OKAY.
+
+Mirroring engine
+~~~~~~~~~~~~~~~~
+
+The engine has a transaction-level model of its own, written from the mirroring engine specification, and a
+scoreboard. Both watch every port of the engine: the bridge memory port, the fabric side, the link, ``mirror_link_up``,
+the engine's APB and ``mirror_irq``. The directed tests below attach both to the harness, beside the bridge's model.
+``make model-test`` also runs the model alone against hand-worked cases: the treatment of a write that leaves the
+overlap check in the cycle of an EN write, each row of the B table, a break with a link B matched in the break cycle
+(timeout and link-down), a B that a faulty engine would take as a match instead of dropping it as owed, a timeout in
+SYNC and in OFF, every refusal rule of EN, RESUME and the configuration, overlap holds and their release cycle, and
+the interrupt. Each case is given once as the engine must behave and once with one fault, which the model must report.
+
+The model steps the engine cycle by cycle. A write leaves the overlap check in the cycle before its AW is first
+offered on the fabric side, and the model takes that to be the cycle before the fabric AW handshake, which holds
+while the fabric keeps AWREADY high. In that cycle it fixes the write's treatment from the state after any break of
+the cycle. It pairs every fabric AW, link AW and W beat with the bridge's write and compares address, ID, length and
+data, with MIRROR_BASE in bits 63:52 of the link address. A link B handshaken in cycle t is matched in t+1, dropped if
+its ID owes one, and the break, its causes, the failed writes and the owed counts follow the specification's rules. A
+timeout expires in cycle e + MIRROR_TIMEOUT + 1 for the oldest waiting write of its ID, which left the check in e. The
+model predicts the response and the MIRROR_MISSED count of every B to the bridge, and per ID the order of those B. It
+predicts the PSLVERR of every APB write and the value of every read, the interrupt level of every cycle, and at each
+snapshot and at the end the partner image from the link bursts and their B.
+
+With AWREADY held high on the fabric and the link, as in the directed tests, the model also checks timing. A write
+must leave the check in the first cycle of stage 2 that has no overlap with an outstanding persistent write of
+another ID, no full table and no full ring, and MIRROR_HELD must count exactly the cycles held on an overlap. The B
+of a write must be given to the bridge within two cycles of the cycle in which it became complete, unless the
+bridge's B channel carries another B in that cycle.
+
+.. list-table:: Mirroring engine scoreboard checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Invariant
+     - Check
+   * - Each side gets each ID's writes in acceptance order, none lost or duplicated
+     - Every fabric AW must be the next bridge write of its ID, with its address, length and AWUSER. Every link AW
+       must be a later persistent write of its ID than the last one copied, with the same address bits 51:0 and
+       length. W beats on each side must equal the bridge's beats in AW order. At the end every write has its fabric
+       AW, beats and B, every copy its link beats and B, and every write its B to the bridge.
+   * - No OKAY before both copies
+     - An OKAY B to the bridge needs an earlier OKAY fabric B and, for a copied write, an earlier OKAY link B. A copy
+       sent after an OKAY to the bridge fails the test.
+   * - Success means protected in both appliances
+     - At every power-fail snapshot, each byte whose last link copy was answered OKAY to the bridge must hold that
+       copy in the partner snapshot. A success record implies OKAY B for the group's writes, so this extends the
+       bridge's snapshot check to the partner. mirror_flush_record checks both images at the record itself.
+   * - Copies equal
+     - At the end, every byte whose last persistent write was copied with an OKAY fabric B and an OKAY link B holds
+       that write's value in the local and in the partner image.
+   * - Nothing left outstanding
+     - The model's rings, table and owed counts are empty at the end, and each test reads MIRROR_STATE with no link
+       burst outstanding or owed.
+
+.. list-table:: Mirroring engine tests
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - mirror_plain_and_mirrored
+     - A persistent write in OFF, then MIRROR_BASE 0x3A5 and EN, and every host writing its four persistent windows
+       and its non-persistent window. Then one write whose fabric B and link B are held and let go in one cycle, and
+       two writes of IDs 0 and 1 whose heads complete in one cycle.
+     - Every write OKAY, the persistent ones at their partner address and in both images, the others and the write
+       of OFF only local. MIRROR_MISSED, MIRROR_HELD and MIRROR_STATUS zero. Both same-cycle cases seen at the ports.
+   * - mirror_flush_record
+     - A 4 KiB record as sixteen 256-byte writes to group 1 of host 0 in SYNC, then FLUSH_REQ with tag 0x2A.
+     - Success record, and both images taken in the record's cycle hold every byte, each link B before the record.
+   * - mirror_overlap_hold
+     - Host 0 writes a block of the shared window with its link B hung, host 1 writes the same block and host 2
+       another one behind it. After 1,500 cycles the link B is let go. Then the same overlap again, ended by EN 0.
+     - Host 1's write does not leave the check until the cycle after host 0's B, host 2's waits behind it, and
+       MIRROR_HELD counts the held cycles. With EN 0, the held write leaves as plain in the next cycle.
+   * - mirror_overlap_back_to_back
+     - Hosts 0 and 1 write one block, submitted until their AWs reach the engine in consecutive cycles. Then host 0's
+       link B is released so that its B to the bridge lands in the stage 1 cycle, and then in the first stage 2
+       cycle, of host 2's write to the block.
+     - The second AW waits for the first one's B. The write whose entry was freed in its stage 1 cycle is not held,
+       the one freed in stage 2 is held one cycle. Each coincidence is confirmed from the port events.
+   * - mirror_link_slverr
+     - The link answers one of four writes of group 1 with SLVERR, then a flush, the link healed, GRP_ERR and
+       MIRROR_STATUS cleared and RESUME.
+     - That write SLVERR, a break on LINK_ERR alone, error record and GRP_ERR set, then a mirrored OKAY write.
+   * - mirror_link_down_midburst
+     - Twelve 256-byte writes with link WREADY at 25%, and the link dropped for 200 cycles while a link burst is half
+       sent.
+     - A break on LINK_DOWN in the cycle after the fall, the copies already queued still sent and their SLVERR B
+       dropped as owed, MIRROR_STATUS without LINK_ERR, and mirroring back after RESUME.
+   * - mirror_hang_timeout
+     - MIRROR_TIMEOUT 2,000, every link B hung, six writes of hosts 0 and 1, then the link released and RESUME.
+     - A TIMEOUT break in the cycle the model gives, every write SLVERR, MIRROR_MISSED 6, owed B dropped and mirroring
+       back after RESUME.
+   * - mirror_hang_en_cleared
+     - MIRROR_TIMEOUT 3,000, every link B hung, sixteen writes of group 1, then EN 0 before the timeout.
+     - Every write SLVERR at most MIRROR_TIMEOUT plus 4 cycles after it left the check, or 3 after its fabric B,
+       STALE_TIMEOUT without a break, EN refused while B are owed, error record, and EN taken once they return.
+   * - mirror_break_cycle_b
+     - The oldest write's link B handshaken in the cycle before a timeout expiry, then an OKAY link B in the cycle the
+       link falls, each followed by RESUME and writes of every host. Last, link drops placed so that an AW leaves the
+       check in the break cycle.
+     - In both breaks the B is matched in the break cycle, its write is OKAY, the younger write is SLVERR, the owed
+       count returns to zero and RESUME is taken. The AW leaving in the break cycle is broken and SLVERR.
+   * - mirror_resume_refused
+     - MIRROR_TIMEOUT 1,500 and host 1's link B hung on a shared block, then RESUME, the hang released, RESUME
+       again and host 2's write to the block.
+     - The first RESUME refused with one owed B, the owed copy landing OKAY, the second RESUME taken, and both images
+       holding host 2's data.
+   * - mirror_broken_then_resume
+     - A link-down break, then a write in BROKEN whose fabric B is held until after RESUME.
+     - The write is broken and answered SLVERR in SYNC, GRP_ERR set, the flush reports error, MIRROR_MISSED 1.
+   * - mirror_en_unmirrored_outstanding
+     - A persistent write of host 0 in OFF with its fabric B held, then EN and host 1's write to the same block.
+     - Host 1's write waits until host 0's B and is mirrored, and both images hold its data.
+   * - mirror_fabric_error
+     - A fabric SLVERR on one mirrored write.
+     - The fabric's SLVERR to the bridge, no break, MIRROR_MISSED 1 and MISSED, the data only in the partner image.
+   * - mirror_registers
+     - Every register after reset, writes of all ones, unaligned and unused addresses, partial strobes, writes to
+       read-only registers, every refusal rule in OFF, SYNC and BROKEN, a W1C landing in the break cycle, and
+       RESUME, EN 1 and EN 0 each landing in a break cycle.
+     - Reset values and field widths, PSLVERR exactly where the specification gives it, LINK_DOWN kept over the W1C,
+       ``mirror_irq`` following status and enable, RESUME refused in the break cycle, EN 1 without effect, EN 0
+       entering OFF while the break fails the waiting write.
+
+Cover points of the mirroring engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cover point
+     - Reached by
+   * - State OFF to SYNC by EN
+     - mirror_plain_and_mirrored, mirror_registers
+   * - State SYNC to BROKEN by a break
+     - mirror_link_slverr, mirror_hang_timeout
+   * - State BROKEN to SYNC by RESUME
+     - mirror_link_slverr, mirror_hang_timeout, mirror_break_cycle_b
+   * - State SYNC to OFF with link bursts outstanding
+     - mirror_hang_en_cleared, mirror_overlap_hold, mirror_registers
+   * - State BROKEN to OFF by EN 0
+     - mirror_registers
+   * - Break cause LINK_ERR
+     - mirror_link_slverr
+   * - Break cause TIMEOUT
+     - mirror_hang_timeout, mirror_break_cycle_b, mirror_resume_refused
+   * - Break cause LINK_DOWN
+     - mirror_link_down_midburst, mirror_break_cycle_b, mirror_broken_then_resume
+   * - Timeout outside SYNC, STALE_TIMEOUT
+     - mirror_hang_en_cleared
+   * - Response plain with the fabric's OKAY
+     - mirror_plain_and_mirrored
+   * - Response plain with a fabric error
+     - random_errors
+   * - Response mirrored, both OKAY
+     - mirror_plain_and_mirrored
+   * - Response mirrored, fabric error and OKAY link copy
+     - mirror_fabric_error
+   * - Response mirrored, link B not OKAY
+     - mirror_link_slverr
+   * - Response mirrored, link copy failed by a break
+     - mirror_hang_timeout, mirror_link_down_midburst
+   * - Response broken
+     - mirror_broken_then_resume, mirror_break_cycle_b
+   * - Overlap held and released at the other ID's B
+     - mirror_overlap_hold
+   * - Overlap with an unmirrored write of OFF
+     - mirror_en_unmirrored_outstanding
+   * - Owed B dropped with SLVERR
+     - mirror_link_down_midburst
+   * - Owed B dropped with OKAY
+     - mirror_resume_refused, mirror_hang_timeout
+   * - RESUME refused while a B is owed
+     - mirror_resume_refused
+   * - EN refused while a B is owed
+     - mirror_hang_en_cleared
+   * - Link B of the oldest waiting write matched in a break cycle
+     - mirror_break_cycle_b
+   * - Link B matched in the expiry cycle of its own write's timeout
+     - mirror_break_cycle_b
+   * - AW leaving the check in a break cycle
+     - mirror_break_cycle_b
+   * - EN 0 written in a break cycle
+     - mirror_registers
+   * - RESUME or EN 1 written in a break cycle
+     - mirror_registers
+   * - Table entry freed in the stage 1 compare cycle
+     - mirror_overlap_back_to_back
+   * - AWs of two IDs to one block in consecutive cycles
+     - mirror_overlap_back_to_back
+   * - AW held while the state leaves SYNC
+     - mirror_overlap_hold
+   * - Persistent write outstanding unmirrored when SYNC is entered
+     - mirror_en_unmirrored_outstanding
+   * - Fabric B and link B of one write in the same cycle
+     - mirror_plain_and_mirrored
+   * - Link B of an ID that owes B
+     - mirror_link_down_midburst, mirror_resume_refused
+   * - Event and W1C of the same MIRROR_STATUS bit in one cycle
+     - mirror_registers
+   * - Two IDs' ring heads complete in one cycle
+     - mirror_plain_and_mirrored
+
+A timeout cannot expire in BROKEN, because the break that entered BROKEN failed every waiting write and a write that
+leaves the check in BROKEN is never mirrored. The model selftest has a case that checks this.
 
 Cover points
 ------------
