@@ -40,20 +40,24 @@ Checks outside CI
    * - Check
      - Reason
    * - ``make synth``
-     - Synthesis of the full design takes about six minutes and 2 GB. It is run by hand before a release.
+     - Synthesis of the bridge, the drain sequencer and the mirroring engine at full size takes about three minutes
+       on three threads and 2 GB. It is run by hand before a release.
    * - ``make pnr``
-     - Layout of the seven units and the drain sequencer, each with its own synthesis, then the equivalence check
-       and the gate-level tests, takes about 25 minutes on eight cores and needs about 25 GB of disk. It is run by
+     - Layout of the seven units, the drain sequencer and the engine's four units, each with its own synthesis, then
+       the equivalence check and the gate-level tests, takes about 40 minutes on eight cores and needs about 25 GB of disk. It is run by
        hand before a release, for the units whose RTL changed (``PNR_UNITS``).
    * - ``make model``
      - The protocol models run outside CI by design. The flush model with two clears takes about eight minutes and
        is run by hand after a change to the clear rules.
    * - ``make mutant-equiv``
-     - The equivalence proofs of mutant rows 02, 30 and 45 take a few minutes each. They are run when the lines of
+     - The equivalence proofs of mutant rows 02, 30, 45 and 51 take a few minutes each. They are run when the lines of
        those rows or the files that the proofs read change.
    * - Quiesce model with two log IDs
      - The quiesce model run by ``make model`` keeps one log AWID. The run with two AWIDs, which lets bursts of
        different drains pass each other, takes about ten minutes and is run by hand after a change to the log rules.
+   * - Overlap model with five AWs
+     - The mirroring overlap model run by ``make model`` sends four AWs a run. The run with five takes about five
+       minutes on three threads and is run by hand after a change to the overlap pipeline.
 
 Weaknesses
 ----------
@@ -107,3 +111,18 @@ Weaknesses
    * - Mutant rows 31 to 33
      - A draw with the recorded seed and commit now gives other lines, and the options of that draw were not
        recorded, so these three rows cannot be drawn again. They stay in the table with their verdicts.
+   * - Engine proofs by unit
+     - The overlap check and the completion unit are proved apart (``mirror_hazard_overlap``, ``mirror_join_order``,
+       ``mirror_join_owed``, ``mirror_join_answer``), each assuming the other's side of their interface, and the
+       register file's rules for entering SYNC and changing MIRROR_TIMEOUT are assumptions of the completion proofs.
+       The fork and the engine as a whole are not proved. The completion proofs take MIRROR_TIMEOUT from 0 to 3.
+   * - Answer bound
+     - ``mirror_join_answer`` proves that a mirrored write is answered by the later of its fabric B and its timeout
+       plus 10 cycles at the small size, only while the bridge holds ``bmem_bready`` high, as it does. The bound is
+       not shown to be tight.
+   * - Overlap holds every host
+     - A mirrored AW held on a true overlap blocks every AW behind it, so hosts that write one block at the same time
+       slow all hosts for a link round trip (``mirror_overlap_hold``). This is a limit of the engine.
+   * - Link B of an idle ID
+     - A link B of an ID with no outstanding link burst is dropped. It is a protocol error of the link controller,
+       which the engine's checker reports, and the engine does not count it.
