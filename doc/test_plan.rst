@@ -567,11 +567,21 @@ persistent writes in the snapshot.
      - Global reset with mirrored traffic and link bursts in flight, and accesses on the bridge and the engine's APB
        in the first cycle after it. Then mirroring again with random traffic.
      - The engine's reset values, OFF, and with mirroring back on every burst mirrored and the images equal.
+   * - mirror_random
+     - Four hosts run random traffic on four persistent windows and a plain one, and write their own 64-byte lane of
+       16 blocks of a shared persistent window, so that writes of different IDs meet on blocks and never on bytes.
+       Fabric and link B fail at 0.2%, MIRROR_TIMEOUT is 3,000, and one disturbance at a time comes at random: a
+       hang of one ID or of all, shorter or longer than the timeout, a link drop of 2 to 600 cycles, or EN cleared for
+       up to 3,000 cycles. Firmware polls MIRROR_STATE and writes RESUME or EN once nothing is outstanding, and now
+       and then too early or writes MIRROR_TIMEOUT in SYNC. Three seeds.
+     - The engine's model agrees with every port event and register read, and the counts of each disturbance are
+       reported.
 
-In the mirroring tests every persistent burst on the bridge memory port while the engine is in SYNC is paired with
-the next link burst, which must carry its ID, length, bytes and the partner address. Its B to the bridge must come
-after the fabric B and the link B, and be the fabric's error if there is one, otherwise SLVERR if the link B was not
-OKAY, otherwise OKAY.
+The engine's reference model watches every mirroring test except the two performance tests, and its scoreboard every
+one but mirror_random. In the tests other than mirror_random, every persistent burst on the bridge memory port while
+the engine is in SYNC is also paired with the next link burst, which must carry its ID, length, bytes and the partner
+address. Its B to the bridge must come after the fabric B and the link B, and be the fabric's error if there is one,
+otherwise SLVERR if the link B was not OKAY, otherwise OKAY.
 
 Mirroring engine
 ~~~~~~~~~~~~~~~~

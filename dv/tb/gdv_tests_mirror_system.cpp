@@ -8,6 +8,8 @@
 #include "../../include/gdv_drain_regs.h"
 #include "../../include/gdv_mirror_regs.h"
 #include "gdv_env.h"
+#include "gdv_model_mirror.h"
+#include "gdv_scoreboard_mirror.h"
 #include "gdv_test_util.h"
 #include "gdv_tests.h"
 
@@ -796,9 +798,204 @@ std::string test_mirror_reset_midtraffic(TestRun& run, Env& env) {
   return finish(env);
 }
 
-template <std::string (*Body)(TestRun&, Env&)>
+// random traffic with cross-host overlaps in a shared window, link and fabric errors, hangs, link drops, EN
+// changes, breaks and resumes, all judged by the engine's model
+
+constexpr int kSharedWindow = 5;
+constexpr uint64_t kShared = 0x0000060000000000ull;
+constexpr uint64_t kSharedBlocks = 16;
+
+// writes of one host into its own 64-byte lane of a few shared blocks, so that hosts meet on blocks and never on
+// bytes
+class SharedWriter {
+ public:
+  SharedWriter(Env& env, int host) : env_(env), host_(host) {}
+
+  double rate = 0.02;
+  bool enabled = true;
+
+  void top_up() {
+    if (!enabled || env_.host[host_]->outstanding() >= 8 || !env_.random.chance(rate)) return;
+    const uint64_t block = env_.random.below(kSharedBlocks);
+    const uint64_t offset = env_.random.below(64);
+    const uint64_t length = 1 + env_.random.below(64 - offset);
+    env_.host_write(host_, static_cast<uint32_t>(env_.random.below(8)),
+                    window_base(host_, kSharedWindow) + block * 256 + 64 * host_ + offset,
+                    random_bytes(env_.random, length), 2);
+  }
+
+ private:
+  Env& env_;
+  int host_;
+};
+
+// firmware and the link: one disturbance at a time, and resynchronization whenever the engine allows it
+class Disturber {
+ public:
+  Disturber(Env& env, uint32_t timeout) : env_(env), timeout_(timeout) {}
+
+  bool enabled = true;
+  uint64_t hangs = 0;
+  uint64_t drops = 0;
+  uint64_t disables = 0;
+  uint64_t resumes = 0;
+  uint64_t enables = 0;
+  uint64_t refused = 0;
+  uint64_t breaks_seen = 0;
+
+  void step() {
+    Random& random = env_.random;
+    const uint64_t now = env_.cycle();
+    if (until_ && now >= until_) end_event();
+    if (enabled && !until_ && random.chance(0.0008)) start_event();
+
+    // poll MIRROR_STATE and resume when nothing is outstanding
+    if (op_ && op_->done) {
+      const ApbOpPtr done = op_;
+      op_.reset();
+      if (done->addr == GDV_MIRROR_REG_STATE && !done->write) {
+        const uint32_t state = GDV_MIRROR_STATE_STATE(done->rdata);
+        if (state == GDV_MIRROR_STATE_BROKEN && last_state_ != GDV_MIRROR_STATE_BROKEN) ++breaks_seen;
+        last_state_ = state;
+        const bool quiet = GDV_MIRROR_STATE_OUTSTANDING(done->rdata) == 0 && GDV_MIRROR_STATE_OWED(done->rdata) == 0 &&
+                           (done->rdata & GDV_MIRROR_STATE_LINK_UP);
+        // now and then firmware tries too early, which the engine must refuse
+        const bool blind = env_.random.chance(0.1);
+        if ((quiet || blind) && !disabled_ && state == GDV_MIRROR_STATE_BROKEN) {
+          op_ = env_.mirror_apb_op(GDV_MIRROR_REG_CMD, true, GDV_MIRROR_CMD_RESUME);
+          ++resumes;
+        } else if ((quiet || blind) && !disabled_ && state == GDV_MIRROR_STATE_OFF) {
+          op_ = env_.mirror_apb_op(GDV_MIRROR_REG_CTRL, true, GDV_MIRROR_CTRL_EN);
+          ++enables;
+        } else if (blind && state == GDV_MIRROR_STATE_SYNC) {
+          op_ = env_.mirror_apb_op(GDV_MIRROR_REG_TIMEOUT, true, timeout_);
+        }
+      } else if (done->write && done->slverr) {
+        ++refused;
+      }
+    }
+    if (!op_ && now >= next_poll_) {
+      op_ = env_.mirror_apb_op(GDV_MIRROR_REG_STATE, false, 0);
+      next_poll_ = now + 50 + random.below(300);
+    }
+  }
+
+  // the link answers again, comes up, and mirroring is left on
+  void stop() {
+    enabled = false;
+    if (until_) end_event();
+  }
+
+ private:
+  void start_event() {
+    Random& random = env_.random;
+    const uint64_t now = env_.cycle();
+    kind_ = static_cast<int>(random.below(3));
+    if (kind_ == 0) {
+      // a hang shorter or longer than the timeout, of one ID or of all
+      id_ = random.chance(0.3) ? -1 : static_cast<int>(random.below(kHosts));
+      env_.link->hang(id_, now);
+      until_ = now + (random.chance(0.5) ? random.range(100, timeout_ / 2) : random.range(timeout_ + 200, 2 * timeout_));
+      ++hangs;
+    } else if (kind_ == 1) {
+      env_.set_mirror_link(false);
+      until_ = now + random.range(2, 600);
+      ++drops;
+    } else {
+      if (op_) return;
+      op_ = env_.mirror_apb_op(GDV_MIRROR_REG_CTRL, true, 0);
+      disabled_ = true;
+      until_ = now + random.range(50, 3000);
+      ++disables;
+    }
+  }
+
+  void end_event() {
+    if (kind_ == 0) env_.link->release(id_);
+    if (kind_ == 1) env_.set_mirror_link(true);
+    if (kind_ == 2) disabled_ = false;
+    until_ = 0;
+  }
+
+  Env& env_;
+  uint32_t timeout_;
+  ApbOpPtr op_;
+  uint64_t next_poll_ = 0;
+  uint64_t until_ = 0;
+  int kind_ = 0;
+  int id_ = -1;
+  bool disabled_ = false;
+  uint32_t last_state_ = GDV_MIRROR_STATE_SYNC;
+};
+
+std::string test_mirror_random(TestRun& run, Env& env) {
+  env.start();
+  for (int host = 0; host < kHosts; ++host) {
+    map_windows(env, host, 5);
+    WindowSetup shared;
+    shared.base = window_base(host, kSharedWindow);
+    shared.size_log2 = kWindowSizeLog2;
+    shared.xlat = kShared;
+    shared.group = 1;
+    env.map_window(host, kSharedWindow, shared);
+    for (int group = 0; group < kGroups; ++group) env.setup_group(host, group, static_cast<uint16_t>(env.random.below(64)));
+  }
+  if (!env.error().empty()) return env.error();
+  env.scoreboard.persistent_errors_expected = true;
+  env.fabric->b_error = 0.002;
+  env.link->b_error = 0.002;
+  env.link->aw_ready = 0.8;
+  env.link->w_ready = 0.85;
+  for (int host = 0; host < kHosts; ++host) {
+    env.host[host]->b_ready = 0.9;
+    env.host[host]->w_gap = 0.1;
+  }
+  const uint32_t timeout = 3000;
+  std::string result = enable_mirror(env, static_cast<uint32_t>(env.random.below(0x1000)), timeout);
+  if (!result.empty()) return result;
+
+  std::vector<std::unique_ptr<RandomTraffic>> traffic;
+  std::vector<std::unique_ptr<SharedWriter>> shared;
+  for (int host = 0; host < kHosts; ++host) {
+    traffic.push_back(std::make_unique<RandomTraffic>(env, host, 5, 1500));
+    traffic.back()->clear_percent = 2;
+    shared.push_back(std::make_unique<SharedWriter>(env, host));
+  }
+  Disturber disturber(env, timeout);
+  env.on_cycle = [&] {
+    for (auto& source : traffic) source->top_up();
+    for (auto& source : shared) source->top_up();
+    disturber.step();
+  };
+  if (!env.run_until([&] {
+        return std::all_of(traffic.begin(), traffic.end(), [](const auto& source) { return source->done(); });
+      }, 2000000))
+    return stuck(env, "random traffic did not finish");
+  for (auto& source : shared) source->enabled = false;
+  disturber.stop();
+  if (!env.run_until([&] { return env.idle(); }, 100000)) return stuck(env, "ports did not drain");
+  env.on_cycle = nullptr;
+  run.figures.push_back("hangs " + std::to_string(disturber.hangs) + ", link drops " + std::to_string(disturber.drops) +
+                        ", EN cleared " + std::to_string(disturber.disables) + ", breaks seen " +
+                        std::to_string(disturber.breaks_seen) + ", RESUME " + std::to_string(disturber.resumes) +
+                        ", EN set " + std::to_string(disturber.enables) + ", refused " +
+                        std::to_string(disturber.refused) + ", MIRROR_MISSED " +
+                        std::to_string(env.mirror_read(GDV_MIRROR_REG_MISSED)) + ", MIRROR_HELD " +
+                        std::to_string(env.mirror_read(GDV_MIRROR_REG_HELD)));
+  for (int host = 0; host < kHosts; ++host) env.reg_write(host, reg::kFlushReq, 0x4321);
+  return finish(env);
+}
+
+// the engine's model sees every port event of these tests, and so does its scoreboard where every persistent write
+// of an ID with the address and length of a link burst is a candidate for it. The random test leaves it out, because
+// there a plain or broken write and a later mirrored one of one ID can have the same address and length.
+template <std::string (*Body)(TestRun&, Env&), bool kBoard = true>
 std::string with_env(TestRun& run) {
+  std::unique_ptr<model::MirrorModel> mirror_model = model::make_mirror_model();
   Env env(run.seed, run.argc, run.argv);
+  MirrorScoreboard board(env.fabric->image(), env.link->image());
+  env.attach_model(mirror_model.get());
+  if (kBoard) env.attach_model(&board);
   const std::string result = Body(run, env);
   if (!result.empty() && !env.error().empty()) return env.error();
   return result;
@@ -815,6 +1012,7 @@ const std::vector<TestEntry>& mirror_system_tests() {
       {"drain_mirror_hang", with_env<test_drain_mirror_hang>},
       {"mirror_host_link_down", with_env<test_mirror_host_link_down>},
       {"mirror_reset_midtraffic", with_env<test_mirror_reset_midtraffic>},
+      {"mirror_random", with_env<test_mirror_random, false>},
   };
   return tests;
 }
