@@ -353,9 +353,9 @@ unit's outstanding count and of the MIRROR_MISSED counter moved under 190 ps, 9 
 Equivalence and gate level
 --------------------------
 
-Before a release, ``make pnr`` proves each routed netlist equal to the RTL and simulates the synthesized bridge and
-drain sequencer at gate level. Both checks can be run alone, as ``make equiv`` and ``make gate``, and neither is part of CI. ``FLOW_HOME``
-must be set for both.
+Before a release, ``make pnr`` proves each routed netlist equal to the RTL and simulates the synthesized bridge, drain
+sequencer and mirroring engine at gate level. Both checks can be run alone, as ``make equiv`` and ``make gate``, and
+neither is part of CI. ``FLOW_HOME`` must be set for both.
 
 Equivalence
 ~~~~~~~~~~~
@@ -392,12 +392,14 @@ sources may change during a long run. Each unit leaves one line in ``build/equiv
 Gate level
 ~~~~~~~~~~
 
-``make gate`` synthesizes ``gdv_top`` and ``gdv_drain`` as ``make synth`` does, or takes the netlists named by
-``GATE_NETLIST`` and ``GATE_DRAIN_NETLIST``. The netlists are simulated with the platform's RVT cell models and
-``empty.v``, without timing, and with the macro models of ``dv/macros/``. Each keeps the ports of its top, with each
-packed array written as one vector of the same width, so the testbench top needs no wrapper, and only the two
-packages are read from ``rtl/``. The reset synchronizer, which both netlists hold, is renamed in a copy of the
-sequencer netlist, because the two were synthesized apart. Three checks are run.
+``make gate`` synthesizes ``gdv_top``, ``gdv_drain`` and ``gdv_mirror`` as ``make synth`` does, or takes the
+netlists named by ``GATE_NETLIST``, ``GATE_DRAIN_NETLIST`` and ``GATE_MIRROR_NETLIST``. The netlists are simulated
+with the platform's RVT cell models and ``empty.v``, without timing, and with the macro models of ``dv/macros/``. Each
+keeps the ports of its top, with each packed array written as one vector of the same width, so the testbench top needs
+no wrapper, and only the three packages are read from ``rtl/``. The netlists were synthesized apart, so a module of the
+sequencer or engine netlist that an earlier netlist also defines is renamed in a copy of it. On the RTL of commit
+44140c6 these are the reset synchronizer and the APB access block, in both. The target fails if a module is still
+defined twice. Four checks are run.
 
 .. list-table::
    :header-rows: 1
@@ -408,15 +410,17 @@ sequencer netlist, because the two were synthesized apart. Three checks are run.
      - Passes when
    * - Reset from unknown values
      - ``dv/gate/tb_gdv_gate_reset.sv`` in four states, with the sequencer driving the bridge's quiesce request and
-       status index. Every register starts unknown, ``rst_n`` is held low for 8 cycles and then released, and the
-       inputs are held idle (valids low, readies high, links up, ``pwr_fail_n`` high, data zero).
-     - Every VALID and READY output of the host, memory, firmware and log AXI ports, both ``apb_pready`` and
-       ``apb_pslverr``, the quiesce request and acknowledge, ``drain_done``, ``drain_ok`` and ``drain_irq`` are known
-       in the last cycle of reset and in each of the 16 cycles from the fourth after release. Data outputs may hold
-       unknown bits beside a low VALID, so they are only counted.
+       status index and the engine between the bridge's memory port and the fabric. Every register starts unknown,
+       ``rst_n`` is held low for 8 cycles and then released, and the inputs are held idle (valids low, readies high,
+       links up, ``mirror_link_up`` and ``pwr_fail_n`` high, data zero).
+     - Every VALID and READY output of the host, memory, firmware, log and link AXI ports, on both sides of the
+       engine, the three ``apb_pready`` and ``apb_pslverr``, the quiesce request and acknowledge, ``drain_done``,
+       ``drain_ok``, ``drain_irq`` and ``mirror_irq`` are known in the last cycle of reset and in each of the 16
+       cycles from the fourth after release. Data outputs, the B and R responses among them, may hold unknown bits
+       beside a low VALID, so they are only counted.
    * - Bridge test
-     - ``flush_record`` with seed 1, in the C++ harness built around the two netlists without the bound checkers, in
-       two states from random register values (``GATE_TESTS``).
+     - ``flush_record`` with seed 1, in the C++ harness built around the three netlists without the bound checkers,
+       in two states from random register values (``GATE_TESTS``).
      - The test passes against the reference model. It writes a 4 KiB record through window 1, requests a flush of
        group 1, checks the record and the message, and then checks an empty flush behind it.
    * - Drain test
@@ -424,6 +428,14 @@ sequencer netlist, because the two were synthesized apart. Three checks are run.
      - The test passes. Four hosts write back-to-back 256-byte bursts, the power-fail warning starts a drain, and the
        test checks the quiesce, the log burst and its B, ``drain_done`` and ``drain_ok``, the registers in DONE, every
        write accepted before the drain point in the snapshot, and the release.
+   * - Mirroring test
+     - ``mirror_smoke`` with seed 1, in the same harness.
+     - The test passes against the reference model. With the engine in SYNC, each host writes persistent 256-byte
+       and 40-byte bursts through four windows and a plain burst through a fifth, and requests a flush. Every
+       persistent write must be answered OKAY only after its fabric and link B, and every flush must succeed. Both
+       images must hold every persistent write, the partner image no plain byte, and the two images the same bytes.
+       The link must carry one burst for each persistent fabric burst, and the engine must end in SYNC with nothing
+       outstanding and its counters and status at zero.
 
 Each check was seen to fail when it should. Before release 1.0, a netlist of gdv_flush with one AND2 cell changed to
 an OR2 was reported as different, and the reset testbench run on the RTL without asserting ``rst_n`` reported 12 of
@@ -432,7 +444,40 @@ its sequence changed to an OR2 was reported as different. On commit d9915e8 the 
 the sequence left the checker without an answer (a difference at ``apb_prdata[0]`` among registers that it could not
 pair), and the unit failed. Run on the synthesized netlists of commits 1ccb099 and d9915e8 without asserting
 ``rst_n``, the reset testbench reported 25 of the 32 ports as unknown each time, among them 6 of the 9 ports of the
-sequencer.
+sequencer. With the engine added, on the netlists of commit 376cd7c, the same run reported 35 of the 48 ports as
+unknown, among them 10 of the 16 ports of the engine.
+
+Results
+^^^^^^^
+
+One run of ``make gate`` on commit 376cd7c, whose RTL and top-level testbench are those of commit 44140c6, passed
+every check (``GATE_JOBS=3``, ``SYNTH_THREADS=3``). It took 14 minutes 38 seconds in all. Synthesis took 133 s for
+``gdv_top``, 2 s for ``gdv_drain`` and 16 s for ``gdv_mirror``, and the harness took 142 s to build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Check
+     - Wall time
+     - Figures
+   * - Reset from unknown values
+     - 13 s
+     - 59 data outputs held unknown bits, 6,284 bits in all
+   * - ``flush_record``
+     - 53 s
+     - None
+   * - ``drain_load``
+     - 447 s
+     - 479 cycles from trigger to acknowledge and 725 to done
+   * - ``mirror_smoke``
+     - 68 s
+     - 32 mirrored bursts and 80 link W beats
+
+The drain and mirroring figures are the same as those of the RTL on the same commit, in the top-level harness with
+the bound checkers. The simulator built the gate-level harness as a slower program, because the 24 GB of memory of the machine
+did not hold its faster build, and the tests ran 26 to 37 times longer than in the run on commit 8407eef, where
+``flush_record`` took 2 s and ``drain_load`` 12 s.
 
 Layout
 ------
@@ -718,4 +763,4 @@ d9915e8, as ``make synth`` does, and passed its three checks: the reset from unk
 ``flush_record`` (1 s) and ``drain_load`` (8 s), after a build of the harness of 59 s. The drain test measured 475
 cycles from trigger to acknowledge and 721 to done, as it does on the RTL of the same commit. In the run on commit
 8407eef it synthesized ``gdv_top`` (127 s) and ``gdv_drain`` (1 s) and passed the same three checks, in 14 s, 2 s and
-12 s after a build of the harness of 76 s, with the same drain figures. The engine is not yet in the gate-level test.
+12 s after a build of the harness of 76 s, with the same drain figures. The engine was not part of these two runs.
