@@ -96,14 +96,14 @@ of the bridge and the sequencer runs with the engine present and mirroring off.
 `make test` runs the unit testbenches, the reference model's self-test and the top-level suite, and ends with a line
 `N passed, N failed`. `make coverage` measures line and branch coverage of `rtl/` with Verilator over the same tests
 and checks the test plan's cover points and the checkers' cover properties. `make formal` runs the proofs and their
-concurrent twins in simulation, and `make mutants` runs the 40 deliberate test bugs of the mutant table.
+concurrent twins in simulation, and `make mutants` runs the 52 deliberate test bugs of the mutant table.
 
 Outside CI, `make synth` synthesizes the bridge, the drain sequencer and the engine at full size for ASAP7,
 `make pnr` lays out the seven bridge units, the whole sequencer and the engine's four units one by one (`PNR_UNITS`
-names a subset) and then runs `make equiv` (equivalence
-of each unit's routed netlist with its RTL) and `make gate` (the synthesized bridge and sequencer at gate level),
-`make model` runs the protocol models and `make mutant-equiv` the equivalence proofs of three mutant rows. The tools
-that run each step, and their versions, are listed in tools/README.rst.
+names a subset) and then runs `make equiv` (equivalence of each unit's routed netlist with its RTL) and `make gate`
+(the synthesized bridge, sequencer and engine at gate level), `make model` runs the protocol models and
+`make mutant-equiv` the equivalence proofs of four mutant rows. The tools that run each step, and their versions, are
+listed in tools/README.rst.
 
 ## Documents
 
@@ -128,24 +128,26 @@ gate-level runs in full.
 | Write byte shares at weights 1:1:1:1 | within 2 points | 25.00% each | `make test` (perf_fairness_equal) |
 | Write byte shares at weights 4:2:1:1 | within 2 points | 50.00, 25.00, 12.50, 12.50% | `make test` (perf_fairness_weighted) |
 | Throughput of hosts 1-3 with host 0's B held 50 us | lose at most 5% | gain 31.2% each | `make test` (perf_isolation) |
-| Record AW after the last covered B, outbound idle | at most 20 cycles | 6 cycles | `make test` (perf_flush_latency) |
-| FLUSH_SYNC R after the last covered B | at most 12 cycles | 9 cycles | `make test` (perf_flush_latency) |
-| Memory R utilization, four hosts reading 256-byte bursts | no target | 99.94% | `make test` (perf_reads) |
-| Memory R utilization, two hosts reading 256-byte bursts | no target | 94.65% | `make test` (perf_reads_two) |
+| Record AW after the last covered B at the bridge's memory port, outbound idle | at most 20 cycles | 6 cycles (9 after the fabric's B) | `make test` (perf_flush_latency) |
+| FLUSH_SYNC R after the last covered B at the bridge's memory port | at most 12 cycles | 9 cycles (12 after the fabric's B) | `make test` (perf_flush_latency) |
+| Memory R utilization, four hosts reading 256-byte bursts | no target | 99.90% | `make test` (perf_reads) |
+| Memory R utilization, two hosts reading 256-byte bursts | no target | 94.87% | `make test` (perf_reads_two) |
 | Host R beats per cycle, 32-byte reads back to back | no target | 1.000 for one host on four IDs, 0.250 each for four hosts, 0.333 for one host on one ID | `make test` (perf_small_reads) |
-| Reads held by the line table, at 22.4% memory W load | no target | 17.33% (705 of 4,067 reads) | `make test` (perf_read_held) |
+| Reads held by the line table, at 20.6% memory W load | no target | 10.51% (413 of 3,930 reads) | `make test` (perf_read_held) |
 | Memory W utilization, 256-byte writes at offset 0xC0 | no target | 94.12% | `make test` (perf_unaligned) |
-| Drain under full four-host write load, B after 300-800 ns: cycles from trigger to acknowledge and to done | no target | 475 and 721 cycles | `make test` (drain_load) |
+| Drain under full four-host write load, B after 300-800 ns: cycles from trigger to acknowledge and to done | no target | 479 and 725 cycles | `make test` (drain_load) |
 | Drain of an idle bridge: cycles from trigger to acknowledge and to done | no target | 4 and 250 cycles | `make test` (drain_idle) |
+| Memory W utilization with mirroring on, four hosts on disjoint blocks, fabric and partner B after 300-800 ns | at least 92% over 200,000 cycles | 100.00%, link W 100.00%, MIRROR_HELD 0 | `make test` (perf_mirror_throughput) |
+| Throughput of hosts 1-3 with mirroring on and host 0's link B held 50 us | lose at most 5% | gain 31.2% each | `make test` (perf_mirror_isolation) |
 | Lines and branches of `rtl/`, the drain sequencer included | at least 90% each | 99.0% of lines, 98.5% of branches, every cover point and cover property reached, no waiver | `make coverage` |
-| Mutant rows killed or proved equivalent | every row | 37 killed, 3 proved equivalent, none waived | `make mutants`, `make mutant-equiv` |
-| Proofs at 2 hosts, 2 groups, 8 trackers | pass | bridge: 7 unbounded, 1 bounded (depth 8), the quiesce among them; drain sequencer: 2 unbounded; all pass | `make formal` |
-| Protocol models | no error, no deadlock | flush and ordering-point models pass (release 1.0); the quiesce model passes, 7.7 million states | `make model` |
-| Worst setup slack at 1,876 ps, ASAP7 slow corner, after synthesis | no negative slack, 190 ps aimed for | bridge: -16.7 ps on 16 endpoints (+1 ps by the layout estimate), 513 endpoints under 190 ps; sequencer: +143 ps, 2 under 190 ps | `make synth` |
-| Cells and area including RAM macros | none | bridge: 571,505 cells, 98,945 um2; sequencer: 7,308 cells, 1,135 um2 | `make synth` |
-| Layout at WC and BC, the bridge unit by unit and the sequencer whole | every net routed, no router violation, no negative slack | all 8 pass (worst WC setup +8.5 ps, worst BC hold +14.8 ps); resp_route and outbound laid out at release 1.0, wr_tracker, flush and mem_sched at 1ccb099, with the same RTL | `make pnr` |
-| Routed netlist equal to the RTL | proved | all 8 proved | `make pnr` (`make equiv`) |
-| Synthesized bridge and sequencer at gate level | flush_record and drain_load pass, control outputs known after reset | all three pass | `make pnr` (`make gate`) |
+| Mutant rows killed or proved equivalent | every row | 48 killed, 4 proved equivalent, none waived (12 rows in the engine) | `make mutants`, `make mutant-equiv` |
+| Proofs at 2 hosts, 2 groups, 8 trackers (the engine at 2 IDs, 8 table entries, 4 ring slots) | pass | bridge: 7 unbounded, 1 bounded (depth 8), the quiesce among them; drain sequencer: 2 unbounded; engine: 4 unbounded (B order, OKAY rule, owed count, overlap, answer bound); all pass | `make formal` |
+| Protocol models | no error, no deadlock | flush and ordering-point models pass (release 1.0); the quiesce model passes, 7.7 million states; the mirroring completion model passes, 7.5 million states, and the overlap model, 230,000 states | `make model` |
+| Worst setup slack at 1,876 ps, ASAP7 slow corner, after synthesis | no negative slack, 190 ps aimed for | bridge: -16.7 ps on 16 endpoints (+1 ps by the layout estimate), 513 endpoints under 190 ps; sequencer: +143 ps, 2 under 190 ps; engine: +70.5 ps, 4 under 190 ps | `make synth` |
+| Cells and area including RAM macros | none | bridge: 571,505 cells, 98,945 um2; sequencer: 7,308 cells, 1,135 um2; engine: 166,209 cells, 26,506 um2 | `make synth` |
+| Layout at WC and BC, the bridge and the engine unit by unit and the sequencer whole | every net routed, no router violation, no negative slack | all 12 pass (worst WC setup +8.5 ps, worst BC hold +14.8 ps; engine units at least +127.6 ps and +22.0 ps); resp_route and outbound laid out at release 1.0, wr_tracker, flush and mem_sched at 1ccb099, the engine at 8407eef, with the same RTL | `make pnr` |
+| Routed netlist equal to the RTL | proved | all 12 proved | `make pnr` (`make equiv`) |
+| Synthesized bridge, sequencer and engine at gate level | flush_record, drain_load and mirror_smoke pass, control outputs known after reset | all four pass | `make pnr` (`make gate`) |
 
 This revision is release 1.1: the bridge of release 1.0 with the drain sequencer and the bridge's quiesce and status
 ports. The CI targets were run on this revision on a clean clone with an empty home folder, and `make synth`,
