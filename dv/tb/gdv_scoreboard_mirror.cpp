@@ -35,6 +35,11 @@ bool MirrorScoreboard::value_at(const Write& write, uint64_t addr, uint8_t& valu
   return true;
 }
 
+model::Treatment MirrorScoreboard::treatment(size_t index) const {
+  const model::MirrorWrite* seen = model_.write(writes_[index].model_index);
+  return seen ? seen->treatment : model::Treatment::pending;
+}
+
 void MirrorScoreboard::on_reset(const ResetEvent& event) {
   if (!event.asserted) return;
   writes_.clear();
@@ -58,6 +63,10 @@ void MirrorScoreboard::on_reset(const ResetEvent& event) {
 
 void MirrorScoreboard::on_bmem_aw(const AddrEvent& event) {
   Write write;
+  write.model_index = model_.writes_seen() - 1;
+  const model::MirrorWrite* seen = model_.write(write.model_index);
+  if (!seen || seen->bridge_aw != event.cycle || seen->awid != event.id || seen->addr != event.addr)
+    fail(event.cycle, "the engine's model has not seen the bridge AW to " + hex(event.addr));
   write.id = event.id;
   write.addr = event.addr;
   write.len = event.len;
@@ -169,23 +178,27 @@ void MirrorScoreboard::on_mem_b(const BEvent& event) {
   write.fabric_resp = event.resp;
 }
 
-// link side: a subsequence of each ID's persistent writes, in order
+// link side: each ID's mirrored writes, in order
 
 void MirrorScoreboard::on_link_aw(const AddrEvent& event) {
   const int id = static_cast<int>(event.id & 3);
   while (!to_link_[id].empty()) {
-    const Write& candidate = writes_[to_link_[id].front()];
-    if (candidate.addr == (event.addr & kLocalMask) && candidate.len == event.len) break;
+    const model::Treatment next = treatment(to_link_[id].front());
+    if (next == model::Treatment::mirrored || next == model::Treatment::pending) break;
     to_link_[id].pop_front();
   }
-  if (to_link_[id].empty()) {
-    fail(event.cycle,
-         "link AW to " + hex(event.addr) + " copies no persistent write of ID " + std::to_string(event.id));
+  if (to_link_[id].empty() || treatment(to_link_[id].front()) != model::Treatment::mirrored) {
+    fail(event.cycle, "link AW to " + hex(event.addr) + " with no mirrored write of ID " + std::to_string(event.id) +
+                          " waiting for it");
     return;
   }
   const size_t index = to_link_[id].front();
   to_link_[id].pop_front();
   Write& write = writes_[index];
+  if ((event.addr & kLocalMask) != write.addr || event.len != write.len || event.id != write.id)
+    fail(event.cycle, "link AW (ID " + std::to_string(event.id) + ", " + hex(event.addr) + ", len " +
+                          std::to_string(event.len) + ") differs from " + name(index) +
+                          ", the next mirrored write of its ID");
   if (!(event.user & 1)) fail(event.cycle, "link AW of " + name(index) + " not marked persistent");
   if (write.bridge_b != kNone && write.bridge_resp == Resp::okay)
     fail(event.cycle, "link copy of " + name(index) + " sent after its OKAY to the bridge");
@@ -253,6 +266,10 @@ void MirrorScoreboard::on_end(uint64_t cycle) {
     const Write& write = writes_[index];
     if (!write.on_fabric || write.fabric_beats <= write.len || write.fabric_b == kNone) {
       fail(cycle, name(index) + " lost on the fabric side");
+      return;
+    }
+    if (!write.linked && treatment(index) == model::Treatment::mirrored) {
+      fail(cycle, name(index) + " mirrored but never sent on the link");
       return;
     }
     if (write.linked && (write.link_beats <= write.len || write.link_b == kNone)) {

@@ -8,13 +8,17 @@
 #include <vector>
 
 #include "gdv_events.h"
+#include "gdv_model_mirror.h"
 
 namespace gdv {
 
-// invariants of the mirroring engine from its ports alone, beside the reference model
+// invariants of the mirroring engine at its ports, with the treatment of each write taken from the reference
+// model. The model must be attached to the harness ahead of the scoreboard, so that it has seen every event and
+// classed every write that has left the check before the scoreboard asks.
 class MirrorScoreboard : public Observer {
  public:
-  MirrorScoreboard(const PersistImage& local, const PersistImage& partner) : local_(local), partner_(partner) {}
+  MirrorScoreboard(const PersistImage& local, const PersistImage& partner, const model::MirrorModel& model)
+      : local_(local), partner_(partner), model_(model) {}
 
   void on_reset(const ResetEvent&) override;
   void on_bmem_aw(const AddrEvent&) override;
@@ -41,6 +45,7 @@ class MirrorScoreboard : public Observer {
   static constexpr int kIds = 4;
 
   struct Write {
+    uint64_t model_index = kNone;
     uint32_t id = 0;
     uint64_t addr = 0;
     uint8_t len = 0;
@@ -62,9 +67,11 @@ class MirrorScoreboard : public Observer {
   std::string name(size_t index) const;
   void check_beat(size_t index, int beat, const MemWEvent& event, const char* side);
   bool value_at(const Write& write, uint64_t addr, uint8_t& value) const;
+  model::Treatment treatment(size_t index) const;
 
   const PersistImage& local_;
   const PersistImage& partner_;
+  const model::MirrorModel& model_;
   std::string error_;
 
   std::vector<Write> writes_;

@@ -986,16 +986,14 @@ std::string test_mirror_random(TestRun& run, Env& env) {
   return finish(env);
 }
 
-// the engine's model sees every port event of these tests, and so does its scoreboard where every persistent write
-// of an ID with the address and length of a link burst is a candidate for it. The random test leaves it out, because
-// there a plain or broken write and a later mirrored one of one ID can have the same address and length.
-template <std::string (*Body)(TestRun&, Env&), bool kBoard = true>
+// the engine's model and its scoreboard see every port event of these tests
+template <std::string (*Body)(TestRun&, Env&)>
 std::string with_env(TestRun& run) {
   std::unique_ptr<model::MirrorModel> mirror_model = model::make_mirror_model();
   Env env(run.seed, run.argc, run.argv);
-  MirrorScoreboard board(env.fabric->image(), env.link->image());
+  MirrorScoreboard board(env.fabric->image(), env.link->image(), *mirror_model);
   env.attach_model(mirror_model.get());
-  if (kBoard) env.attach_model(&board);
+  env.attach_model(&board);
   const std::string result = Body(run, env);
   if (!result.empty() && !env.error().empty()) return env.error();
   return result;
@@ -1012,7 +1010,7 @@ const std::vector<TestEntry>& mirror_system_tests() {
       {"drain_mirror_hang", with_env<test_drain_mirror_hang>},
       {"mirror_host_link_down", with_env<test_mirror_host_link_down>},
       {"mirror_reset_midtraffic", with_env<test_mirror_reset_midtraffic>},
-      {"mirror_random", with_env<test_mirror_random, false>},
+      {"mirror_random", with_env<test_mirror_random>},
   };
   return tests;
 }
