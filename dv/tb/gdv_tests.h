@@ -31,5 +31,6 @@ const std::vector<TestEntry>& directed_tests();
 const std::vector<TestEntry>& drain_tests();
 const std::vector<TestEntry>& mirror_system_tests();
 const std::vector<TestEntry>& mirror_tests();
+const std::vector<TestEntry>& mirror_cover_tests();
 
 }  // namespace gdv
