@@ -13,7 +13,7 @@ SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 JOBS ?= $(shell nproc)
 
-UNIT_TESTS := wr_tracker flush mem_sched ram_map mirror_hazard mirror_join
+UNIT_TESTS := wr_tracker flush mem_sched ram_map mirror_hazard mirror_join mirror
 UNIT_SEEDS := 1 2 3
 
 # units whose mutant rows run in make mutants

@@ -1,0 +1,1 @@
+tb_gdv_mirror.sv
