@@ -698,6 +698,16 @@ bridge's B channel carries another B in that cycle.
      - Reset values and field widths, PSLVERR exactly where the specification gives it, LINK_DOWN kept over the W1C,
        ``mirror_irq`` following status and enable, RESUME refused in the break cycle, EN 1 without effect, EN 0
        entering OFF while the break fails the waiting write.
+   * - mirror_link_stalls
+     - Link WREADY held low while eight 256-byte mirrored writes arrive, then link AWREADY held low while twelve
+       128-byte writes arrive, each stall let go after 600 cycles.
+     - The bridge's W stops after the 16 beats of the link buffer and no link beat is taken, then writes stop
+       leaving the check and no link AW is taken. Every write OKAY and in both images.
+   * - mirror_break_causes
+     - MIRROR_TIMEOUT 800 and host 0's link B hung, the link dropped so that it is seen down in the expiry cycle the
+       model gives, RESUME with the link down, then the link back, RESUME, and EN 0 twice.
+     - One break on TIMEOUT and LINK_DOWN in the expiry cycle, the write SLVERR, RESUME refused and then taken, the
+       next write mirrored OKAY, and EN 0 in OFF taken with the state left OFF.
 
 Cover points of the mirroring engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -708,76 +718,93 @@ Cover points of the mirroring engine
 
    * - Cover point
      - Reached by
-   * - State OFF to SYNC by EN
+   * - State OFF to SYNC by EN (``enable_to_sync``)
      - mirror_plain_and_mirrored, mirror_registers
-   * - State SYNC to BROKEN by a break
+   * - State SYNC to BROKEN by a break (``sync_to_broken``)
      - mirror_link_slverr, mirror_hang_timeout
-   * - State BROKEN to SYNC by RESUME
+   * - State BROKEN to SYNC by RESUME (``resume_to_sync``)
      - mirror_link_slverr, mirror_hang_timeout, mirror_break_cycle_b
-   * - State SYNC to OFF with link bursts outstanding
+   * - State SYNC to OFF with link bursts outstanding (``sync_to_off_outstanding``)
      - mirror_hang_en_cleared, mirror_overlap_hold, mirror_registers
-   * - State BROKEN to OFF by EN 0
+   * - State BROKEN to OFF by EN 0 (``disable_in_broken``)
      - mirror_registers
-   * - Break cause LINK_ERR
+   * - Break cause LINK_ERR (``break_link_err``)
      - mirror_link_slverr
-   * - Break cause TIMEOUT
+   * - Break cause TIMEOUT (``break_timeout``)
      - mirror_hang_timeout, mirror_break_cycle_b, mirror_resume_refused
-   * - Break cause LINK_DOWN
+   * - Break cause LINK_DOWN (``break_link_down``)
      - mirror_link_down_midburst, mirror_break_cycle_b, mirror_broken_then_resume
-   * - Timeout outside SYNC, STALE_TIMEOUT
+   * - Timeout outside SYNC, STALE_TIMEOUT (``stale_timeout``)
      - mirror_hang_en_cleared
-   * - Response plain with the fabric's OKAY
+   * - Response plain with the fabric's OKAY (``okay_plain``)
      - mirror_plain_and_mirrored
-   * - Response plain with a fabric error
+   * - Response plain with a fabric error (``plain_fabric_error``)
      - random_errors
-   * - Response mirrored, both OKAY
+   * - Response mirrored, both OKAY (``okay_mirrored``)
      - mirror_plain_and_mirrored
-   * - Response mirrored, fabric error and OKAY link copy
+   * - Response mirrored, fabric error and OKAY link copy (``fabric_error_mirrored``)
      - mirror_fabric_error
-   * - Response mirrored, link B not OKAY
+   * - Response mirrored, link B not OKAY (``slverr_link_error``)
      - mirror_link_slverr
-   * - Response mirrored, link copy failed by a break
+   * - Response mirrored, link copy failed by a break (``slverr_link_failed``)
      - mirror_hang_timeout, mirror_link_down_midburst
-   * - Response broken
+   * - Response broken (``slverr_broken``)
      - mirror_broken_then_resume, mirror_break_cycle_b
-   * - Overlap held and released at the other ID's B
+   * - Overlap held and released at the other ID's B (``hold_released_by_free``)
      - mirror_overlap_hold
-   * - Overlap with an unmirrored write of OFF
+   * - Overlap with an unmirrored write of OFF (``hold_on_unmirrored_only``)
      - mirror_en_unmirrored_outstanding
-   * - Owed B dropped with SLVERR
+   * - Owed B dropped with SLVERR (``owed_b_dropped_slverr``)
      - mirror_link_down_midburst
-   * - Owed B dropped with OKAY
+   * - Owed B dropped with OKAY (``owed_b_dropped_okay``)
      - mirror_resume_refused, mirror_hang_timeout
-   * - RESUME refused while a B is owed
+   * - RESUME refused while a B is owed (``resume_refused_owed``)
      - mirror_resume_refused
-   * - EN refused while a B is owed
+   * - EN refused while a B is owed (``enable_refused_owed``)
      - mirror_hang_en_cleared
    * - Link B of the oldest waiting write matched in a break cycle
+       (``link_b_in_timeout_break``, ``link_b_in_link_down_break``)
      - mirror_break_cycle_b
-   * - Link B matched in the expiry cycle of its own write's timeout
+   * - Link B matched in the expiry cycle of its own write's timeout (``link_b_in_own_expiry``)
      - mirror_break_cycle_b
-   * - AW leaving the check in a break cycle
+   * - AW leaving the check in a break cycle (``issue_in_break``)
      - mirror_break_cycle_b
-   * - EN 0 written in a break cycle
+   * - EN 0 written in a break cycle (``enter_off_in_break``)
      - mirror_registers
-   * - RESUME or EN 1 written in a break cycle
+   * - RESUME or EN 1 written in a break cycle (``refused_resume_in_break_cycle``, ``enable_in_break_cycle``)
      - mirror_registers
-   * - Table entry freed in the stage 1 compare cycle
+   * - Table entry freed in the stage 1 compare cycle (``free_in_compare``)
      - mirror_overlap_back_to_back
-   * - AWs of two IDs to one block in consecutive cycles
+   * - AWs of two IDs to one block in consecutive cycles (``forward_hold``)
      - mirror_overlap_back_to_back
-   * - AW held while the state leaves SYNC
+   * - AW held while the state leaves SYNC (``hold_ends_out_of_sync``)
      - mirror_overlap_hold
-   * - Persistent write outstanding unmirrored when SYNC is entered
+   * - Persistent write outstanding unmirrored when SYNC is entered (``sync_entered_unmirrored_outstanding``)
      - mirror_en_unmirrored_outstanding
-   * - Fabric B and link B of one write in the same cycle
+   * - Fabric B and link B of one write in the same cycle (``fabric_and_link_b_of_one_write``)
      - mirror_plain_and_mirrored
-   * - Link B of an ID that owes B
+   * - Link B of an ID that owes B (``link_b_dropped_as_owed``)
      - mirror_link_down_midburst, mirror_resume_refused
-   * - Event and W1C of the same MIRROR_STATUS bit in one cycle
+   * - Event and W1C of the same MIRROR_STATUS bit in one cycle (``event_beats_clear``)
      - mirror_registers
-   * - Two IDs' ring heads complete in one cycle
+   * - Two IDs' ring heads complete in one cycle (``two_heads_complete``)
      - mirror_plain_and_mirrored
+   * - Link W buffer full with the bridge's W held (``link_buffer_full``, ``bridge_held_by_link``)
+     - mirror_link_stalls
+   * - Link AW queue full with a write held in the check (``issue_held_by_link_aw``)
+     - mirror_link_stalls
+   * - Break on two causes in one cycle (``break_two_causes``)
+     - mirror_break_causes
+   * - RESUME refused with the link down (``refused_resume_link_down``)
+     - mirror_break_causes
+
+The cover properties of these points are in the engine's bound checkers, and those that no unit checker holds
+are in ``dv/checkers/gdv_mirror_cover.sv``, bound to gdv_mirror. Two properties of the engine's top-level checker
+cannot be reached in the system, because the bridge holds its B ready high and leaves reset with the engine. The
+engine's own testbench (``dv/unit/mirror``) reaches them. It drives the bridge side with random B ready and presents
+a write and a read in the first cycle after each reset, with a fabric and a link that answer after random delays
+and backpressure, and checks every B response, the data and order on both sides, the link address and the read
+data against the specification. It runs in ``make test`` and ``make coverage`` like the other unit testbenches.
 
 A timeout cannot expire in BROKEN, because the break that entered BROKEN failed every waiting write and a write that
 leaves the check in BROKEN is never mirrored. The model selftest has a case that checks this.
