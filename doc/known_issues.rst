@@ -126,3 +126,12 @@ Weaknesses
    * - Link B of an idle ID
      - A link B of an ID with no outstanding link burst is dropped. It is a protocol error of the link controller,
        which the engine's checker reports, and the engine does not count it.
+   * - Leave cycle in the engine's model
+     - The reference model takes the cycle in which a write left the overlap check as the cycle before its fabric AW
+       handshake, which is exact only while the fabric holds AWREADY high. The tests that check the treatment of a
+       write in the exact cycle of a break or a state change therefore keep the fabric's AWREADY high, and the other
+       tests check the treatment within the allowance of the model.
+   * - Flush latency after the fabric's B
+     - The engine adds three cycles to the B, so a FLUSH_SYNC read returns 12 cycles after the fabric's B of the last
+       covered write (``perf_flush_latency``), while the bridge's target of 12 cycles is met with 9 cycles from the B
+       at its own memory port.
