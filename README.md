@@ -139,7 +139,7 @@ gate-level runs in full.
 | Drain of an idle bridge: cycles from trigger to acknowledge and to done | no target | 4 and 250 cycles | `make test` (drain_idle) |
 | Memory W utilization with mirroring on, four hosts on disjoint blocks, fabric and partner B after 300-800 ns | at least 92% over 200,000 cycles | 100.00%, link W 100.00%, MIRROR_HELD 0 | `make test` (perf_mirror_throughput) |
 | Throughput of hosts 1-3 with mirroring on and host 0's link B held 50 us | lose at most 5% | gain 31.2% each | `make test` (perf_mirror_isolation) |
-| Lines and branches of `rtl/`, the drain sequencer included | at least 90% each | 99.0% of lines, 98.5% of branches, every cover point and cover property reached, no waiver | `make coverage` |
+| Lines and branches of `rtl/`, the drain sequencer and the engine included | at least 90% each | 99.2% of lines, 98.8% of branches (the engine 100% of both), all 104 cover points and 143 cover properties reached, no waiver | `make coverage` |
 | Mutant rows killed or proved equivalent | every row | 48 killed, 4 proved equivalent, none waived (12 rows in the engine) | `make mutants`, `make mutant-equiv` |
 | Proofs at 2 hosts, 2 groups, 8 trackers (the engine at 2 IDs, 8 table entries, 4 ring slots) | pass | bridge: 7 unbounded, 1 bounded (depth 8), the quiesce among them; drain sequencer: 2 unbounded; engine: 4 unbounded (B order, OKAY rule, owed count, overlap, answer bound); all pass | `make formal` |
 | Protocol models | no error, no deadlock | flush and ordering-point models pass (release 1.0); the quiesce model passes, 7.7 million states; the mirroring completion model passes, 7.5 million states, and the overlap model, 230,000 states | `make model` |
