@@ -33,7 +33,7 @@ struct Rig {
   explicit Rig(TestRun& run, bool strict)
       : model(model::make_mirror_model()),
         env(run.seed, run.argc, run.argv),
-        board(env.fabric->image(), env.link->image()) {
+        board(env.fabric->image(), env.link->image(), *model) {
     model->set_strict_timing(strict);
     env.attach_model(model.get());
     env.attach_model(&board);
