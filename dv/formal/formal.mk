@@ -89,7 +89,7 @@ $(FORMAL_BUILD)/sim_%.verdict: formal-force
 	@cat $@
 
 # the top-level checker list binds gdv_top_prop, so the top-level testbench runs it in every test. Here it runs the
-# drain tests, every one of which must pass.
+# drain tests, every one of which must pass, four at a time because they are the longest step of the target.
 $(TOP_OBJ)/Vgdv_tb_top.mk: $(FORMAL_DIR)/gdv_top_prop.sv $(FORMAL_DIR)/gdv_prop_defs.svh
 
 $(FORMAL_BUILD)/sim_top.verdict: formal-force
@@ -100,7 +100,7 @@ $(FORMAL_BUILD)/sim_top.verdict: formal-force
 	  echo "FAIL formal_sim_top: no drain test in dv/tests/cases/regression.list"; \
 	elif ! $(MAKE) --no-print-directory top-build > $(FORMAL_BUILD)/sim_top/build.log 2>&1; then \
 	  echo "FAIL formal_sim_top: build, see $(FORMAL_BUILD)/sim_top/build.log"; \
-	elif python3 dv/tb/run_tests.py --binary $(TOP_BIN) --cases dv/tests/cases/regression.list --jobs 1 \
+	elif python3 dv/tb/run_tests.py --binary $(TOP_BIN) --cases dv/tests/cases/regression.list --jobs 4 \
 	  --log-dir $(FORMAL_BUILD)/sim_top/logs --only $(FORMAL_TOP_TESTS) > $(FORMAL_BUILD)/sim_top/run.log 2>&1; then \
 	  echo "PASS formal_sim_top: $$(tail -n 1 $(FORMAL_BUILD)/sim_top/run.log), $$(( $$(date +%s) - start )) s"; \
 	else \

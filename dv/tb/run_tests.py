@@ -58,7 +58,8 @@ def run_case(binary, name, seed, timeout, log_dir):
     return passed, figures, line
 
 
-LONG_PREFIXES = ("perf_", "sequence_wrap", "random_", "hazard")
+LONG_PREFIXES = ("perf_throughput", "perf_mirror_throughput", "perf_mirror_isolation", "perf_isolation",
+                 "mirror_random", "perf_", "drain_random", "sequence_wrap", "random_", "hazard")
 
 
 def rank(name):
