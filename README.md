@@ -12,8 +12,7 @@ that the appliance may lose power.
 
 The second companion block, the synchronous mirroring engine `gdv_mirror`, sits between the bridge's memory port and
 the fabric. It copies every persistent write to a partner appliance over a mirror link and answers the bridge only
-once both copies are protected, so a successful flush record means that the data is durable in both appliances. The
-engine is not yet part of a release: its coverage, proofs and mutant closure are still to be done.
+once both copies are protected, so a successful flush record means that the data is durable in both appliances.
 
 ```
             host 0..3 AXI slave (256b)                         host 0..3 AXI master (256b)
@@ -149,9 +148,10 @@ gate-level runs in full.
 | Routed netlist equal to the RTL | proved | all 12 proved | `make pnr` (`make equiv`) |
 | Synthesized bridge, sequencer and engine at gate level | flush_record, drain_load and mirror_smoke pass, control outputs known after reset | all four pass | `make pnr` (`make gate`) |
 
-This revision is release 1.1: the bridge of release 1.0 with the drain sequencer and the bridge's quiesce and status
-ports. The CI targets were run on this revision on a clean clone with an empty home folder, and `make synth`,
-`make pnr` (for the units whose RTL changed) and the equivalence proof of mutant row 45 by hand. The protocol models
-and the proofs of mutant rows 02 and 30 were run for earlier revisions, and the lines and rules they check have not
-changed since. doc/known_issues.rst lists the one missed target, the negative setup slack of the bridge after
-synthesis, and the weaknesses that remain.
+This revision is release 1.2: the bridge and the drain sequencer of release 1.1 with the synchronous mirroring engine
+on the memory path. The CI targets were run on this revision on a clean clone with an empty home folder. `make synth`,
+`make pnr` for the engine's four units (with `make equiv` and `make gate`) and the equivalence proof of mutant row 51
+were run on the engine's present RTL, and the two mirroring models with the Makefile's commands on three threads. The
+bridge's and the sequencer's layouts, the other protocol models and the proofs of mutant rows 02, 30 and 45 were run
+for earlier revisions, and the RTL, lines and rules they check have not changed since. doc/known_issues.rst lists the
+one missed target, the negative setup slack of the bridge after synthesis, and the weaknesses that remain.
