@@ -9,6 +9,8 @@ module gdv_flush
     input  logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0][NUM_EPOCHS-1:0] tracker_flush_epoch_busy,
     input  logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0][NUM_EPOCHS-1:0] tracker_flush_epoch_err,
     input  logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                 tracker_flush_grp_err_set,
+    input  logic        [NUM_HOSTS-1:0]                                 ingress_flush_clear_mark,
+    input  logic        [NUM_HOSTS-1:0][   GROUP_W-1:0]                 ingress_flush_clear_group,
     output logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                 flush_tracker_epoch_free,
     output logic        [NUM_HOSTS-1:0]                                 flush_route_rsp_valid,
     output reg_rsp_t    [NUM_HOSTS-1:0]                                 flush_route_rsp,
@@ -342,5 +344,8 @@ module gdv_flush
   assign flush_route_rsp          = rsp_q;
   assign flush_outbound_rec_valid = rec_valid_q;
   assign flush_outbound_rec       = rec_q;
+
+  logic unused_clear_mark;
+  assign unused_clear_mark = ^{ingress_flush_clear_mark, ingress_flush_clear_group};
 
 endmodule

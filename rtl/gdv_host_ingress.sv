@@ -53,6 +53,8 @@ module gdv_host_ingress
     output logic                           ingress_regs_fault_push,
     output logic                           ingress_regs_fault_drop,
     input  logic                           regs_ingress_fault_pop,
+    output logic                           ingress_flush_clear_mark,
+    output logic       [      GROUP_W-1:0] ingress_flush_clear_group,
     input  logic                           drain_ingress_quiesce,
     output logic                           ingress_drain_idle
 );
@@ -239,5 +241,9 @@ module gdv_host_ingress
       .route_ingress_win_dec_window  (route_ingress_win_dec_window),
       .ingress_regs_win_busy         (ingress_regs_win_busy)
   );
+
+  // clear marks, driven by the stream once the mend lands
+  assign ingress_flush_clear_mark  = 1'b0;
+  assign ingress_flush_clear_group = '0;
 
 endmodule

@@ -254,6 +254,8 @@ module gdv_top
   logic                                                quiesce_ack_q;
   logic                                                bridge_idle;
   logic          [NUM_HOSTS-1:0]                       ingress_drain_idle;
+  logic          [NUM_HOSTS-1:0]                       ingress_flush_clear_mark;
+  logic          [NUM_HOSTS-1:0][         GROUP_W-1:0] ingress_flush_clear_group;
   logic                                                tracker_drain_idle;
   logic          [NUM_HOSTS-1:0]                       tracker_drain_busy;
   logic          [NUM_HOSTS-1:0][HOST_TRK_COUNT_W-1:0] tracker_drain_trackers;
@@ -321,6 +323,8 @@ module gdv_top
         .ingress_regs_fault_push       (ingress_regs_fault_push[h]),
         .ingress_regs_fault_drop       (ingress_regs_fault_drop[h]),
         .regs_ingress_fault_pop        (regs_ingress_fault_pop[h]),
+        .ingress_flush_clear_mark      (ingress_flush_clear_mark[h]),
+        .ingress_flush_clear_group     (ingress_flush_clear_group[h]),
         .drain_ingress_quiesce         (quiesce_q),
         .ingress_drain_idle            (ingress_drain_idle[h])
     );
@@ -376,6 +380,8 @@ module gdv_top
       .tracker_flush_epoch_busy (tracker_flush_epoch_busy),
       .tracker_flush_epoch_err  (tracker_flush_epoch_err),
       .tracker_flush_grp_err_set(tracker_flush_grp_err_set),
+      .ingress_flush_clear_mark (ingress_flush_clear_mark),
+      .ingress_flush_clear_group(ingress_flush_clear_group),
       .flush_tracker_epoch_free (flush_tracker_epoch_free),
       .flush_route_rsp_valid    (flush_route_rsp_valid),
       .flush_route_rsp          (flush_route_rsp),
