@@ -99,8 +99,8 @@ Ports
      - Interrupt to firmware, a level
 
 The log port is a second write master into the fabric. Its ordering and its rule for B on persistent writes are those
-of the bridge's memory port. ``log_bready`` stays low for one cycle longer than the other READY outputs
-after a reset, as ``mem_bready`` does at the bridge's memory port, and is then high until the next reset.
+of the bridge's memory port. ``log_bready`` rises at the third rising edge of ``clk`` after ``rst_n`` rises, before
+which no READY output is high, and is then high until the next reset.
 
 Sequence
 --------
@@ -173,7 +173,8 @@ Log
 If logging was enabled at the trigger, LOG starts in the cycle after GATHER ends. The burst is offered in the first
 LOG cycle, with ``log_awvalid`` and ``log_wvalid`` rising together, unless an earlier burst still waits for its AW or
 W handshake, or an earlier burst with the same AWID still waits for its B. It is then offered in the cycle after the
-last of these ends. The two beats follow on W as one INCR burst:
+last of these ends. The two beats follow on W as one INCR burst, the second offered in the cycle after the first is
+accepted:
 
 .. list-table::
    :header-rows: 1
@@ -283,9 +284,10 @@ writes.
      - DRAIN_STATE
      - RO
      - 0
-     - [2:0] STATE, [4] request, [5] acknowledge, [6] ``drain_done``, [7] ``drain_ok``, [8] filtered warning, [9]
-       synchronized warning, [12] power-fail cause, [13] START cause, [14] clean. The causes and clean bit belong to
-       the current drain, or to the last one in IDLE, and are 0 before the first.
+     - [2:0] STATE, [4] request, [5] acknowledge (the ``bridge_drain_quiesce_ack`` input in the read's first access
+       cycle), [6] ``drain_done``, [7] ``drain_ok``, [8] filtered warning, [9] synchronized warning, [12] power-fail
+       cause, [13] START cause, [14] clean. The causes and clean bit belong to the current drain, or to the last one in
+       IDLE, and are 0 before the first.
    * - 0x18
      - DRAIN_FILTER
      - RW

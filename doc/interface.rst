@@ -18,9 +18,10 @@ Architecture
 A host request passes a two-stage window lookup in its host's ingress, which translates it, checks its permission and
 splits it at 256-byte boundaries into segments of at most four 64-byte memory beats. All hosts meet at the ordering
 point. It takes each host's requests in acceptance order, gives every write segment a write tracker, counts it in the
-current epoch of its persistence group, and holds a read behind earlier writes of the same host to the same lines.
-Writes and reads are issued to memory by a byte-weighted deficit round robin among hosts. Memory B retires the host's
-oldest write tracker, and the flush unit completes a flush once every persistent write it covers has retired.
+current epoch of its persistence group, and holds a read behind earlier writes of the same host to the same lines. The
+line table is hashed, so a read can also wait for earlier writes of its host to other lines. Writes and reads are issued
+to memory by a byte-weighted deficit round robin among hosts. Memory B retires the host's oldest write tracker, and the
+flush unit completes a flush once every persistent write it covers has retired.
 
 .. list-table:: Sizes
    :header-rows: 1
@@ -61,11 +62,11 @@ host controllers and the firmware are reset together with the block, so no respo
 is expected and none is given.
 
 While ``rst_n`` is low, and until the synchronized release reaches the logic, every VALID and READY output of the block
-is low and ``apb_pready`` is low. No port therefore accepts a transfer while the logic behind it is in reset. A
-transfer that a master presents in the first cycle after ``rst_n`` rises waits until the port raises READY, and then
-completes normally. This holds for an APB access too. ``hin_awready``, ``hin_arready``, ``mem_bready`` and
-``mem_rready`` stay low for one cycle longer than the other READY outputs. After a reset every register holds its reset
-value, all queues are empty and all windows are disabled.
+is low. No READY output, ``apb_pready`` included, is high before the third rising edge of ``clk`` after ``rst_n``
+rises, and ``mem_bready`` and ``mem_rready`` rise at that edge. No port therefore accepts a transfer while the logic
+behind it is in reset. A transfer that a master presents in the first cycle after ``rst_n`` rises waits until the port
+raises READY, and then completes normally. This holds for an APB access too. After a reset every register holds its
+reset value, all queues are empty and all windows are disabled.
 
 Each host also has a link status, ``host_link_up[h]``, synchronous to ``clk``. A link that is up when the reset is
 released counts as up from the first cycle, with no rise cycle. A link-down affects only that host and is described in
@@ -343,10 +344,10 @@ BAR 0 holds the host register file. Every other BAR number is looked up in the h
 Register access
 ~~~~~~~~~~~~~~~
 
-An access with AxUSER 0 is a register access at offset AxADDR[11:0], and the higher address bits are ignored. It must
-be a single beat (AxLEN 0) of an INCR burst with AxSIZE 5, the offset must be 4-byte aligned and must name a register
-of the host register file. A write must also set all four strobes of its 32-bit lane. Anything else is refused with
-cause 4 (register), even where the burst itself is also unsupported.
+An access with AxUSER 0 is a register access at offset AxADDR[11:0], and the higher address bits are ignored. It must be
+a single beat (AxLEN 0) of an INCR burst with AxSIZE 5, the offset must be 4-byte aligned and must name a register of
+the host register file. A write must also set all four strobes of its 32-bit lane. Strobes outside that lane are
+ignored. Anything else is refused with cause 4 (register), even where the burst itself is also unsupported.
 
 The register occupies lane AxADDR[4:2] of the beat. A write takes its data from that lane, and a read returns the
 value in that lane with every other lane zero. A write to a read-only register is ignored and a read of a write-only
@@ -402,8 +403,9 @@ that serves it. The host receives AxLEN+1 beats of 32 bytes from the aligned bea
 had an error carries the fabric's response (SLVERR or DECERR). Reads with one ID return in order, and reads with
 different IDs may return in any order.
 
-A host may have at most RD_SLOTS reads outstanding, counted from the AR handshake to the last R beat, and register,
-FLUSH_SYNC and refused reads included. ARREADY stays low while the host is at that limit.
+A host may have at most RD_SLOTS reads outstanding, register, FLUSH_SYNC and refused reads included. A read counts
+from its AR handshake and leaves the count after its last R beat, so ARREADY, which stays low while the host is at
+that limit, rises in the next cycle at the earliest.
 
 Faults
 ~~~~~~
@@ -634,11 +636,12 @@ Register operations travel in the host's stream with its reads and writes. A wri
 DB_SET, including one to the writing host, or a SPAD write) takes effect only once every memory write that the host
 issued before it has retired on the memory port, so a peer woken by a doorbell reads the new data. Later register
 operations of the same host wait behind it, while its memory traffic continues. A register read returns a value that
-includes the effect of every earlier register write of the same host, and that was current at some cycle between that
-point and the R handshake.
+includes the effect of every earlier register write of the same host, and that was current at some cycle between the
+read's AR handshake and its R handshake.
 
-Writes of GRP_RECORD, GRP_COALESCE and GRP_ERR travel in stream order with the host's flushes and never wait for
-earlier memory writes. A flush requested after such a write sees its effect.
+FLUSH_REQ, FLUSH_SYNC and writes of GRP_RECORD, GRP_COALESCE and GRP_ERR do not enter the register queue, but they keep
+stream order, so they wait while a register operation ahead of them waits at the ordering point. A flush requested
+after such a write sees its effect.
 
 Flush protocol
 --------------
@@ -728,10 +731,11 @@ only. Later writes of the host continue and count in the next epoch.
 Clearing GRP_ERR
 ~~~~~~~~~~~~~~~~
 
-Writing 1 to GRP_ERR[0] records a clear with the group's next sequence number s. The clear is applied just before
-flush s completes, or one cycle after the group has no pending flush, whichever comes first. Flushes requested before
-the clear therefore still report error. An error that arrives after the clear was recorded and before it is applied sets
-an error-after-clear bit of the group, and applying the clear loads GRP_ERR from that bit instead of clearing it.
+Writing 1 to GRP_ERR[0] records a clear with the group's next sequence number s. The clear is applied just before flush
+s completes, or one cycle after the group has no pending flush, whichever comes first. A flush that is still in the
+host's stream does not count as pending. Flushes requested before the clear therefore still report error. An error that
+arrives after the clear was recorded and before it is applied sets an error-after-clear bit of the group, and applying
+the clear loads GRP_ERR from that bit instead of clearing it.
 
 While a clear is pending, a second clear with the same sequence number, with no flush requested in between, restarts
 the error-after-clear bit. A second clear with a later sequence number is ignored, because restarting the bit then
@@ -788,12 +792,17 @@ firmware unchanged, with the firmware ID.
 
 A firmware burst must be INCR with AxSIZE 5 and must not cross a 4 KiB boundary. An unsupported burst, or an access that
 matches no window, is not forwarded. A write gets its W beats accepted and one B with SLVERR, and a read gets AxLEN+1
-beats with SLVERR and zero data, after the earlier bursts of its ID. OUT_MISS is set, and if it was clear,
-OUT_MISS_ADDR records AxADDR.
+beats with SLVERR and zero data. A refusal that waits behind earlier bursts of its ID is carried out when they have
+completed. OUT_MISS is set, and OUT_MISS_ADDR records the address of the first refusal carried out while OUT_MISS was
+clear.
 
 A response with SLVERR or DECERR from the host (on B or any R beat) is returned to the firmware, and the window is
-disabled by clearing its OUT_EN bit and setting its OUT_FAULT bit. Bursts with one firmware ID are forwarded to one host
-at a time, so a burst to another host waits until the earlier ones have completed, and responses keep AXI order per ID.
+disabled by clearing its OUT_EN bit and setting its OUT_FAULT bit. The window is disabled from the cycle after the
+erring B or R beat is first presented to the firmware, so an OUT_SET_EN that completes before then leaves it disabled.
+Whether an access that was accepted before its window is disabled, and still waits then for the in-flight limits, an
+earlier burst of its ID or its host's outbound master, is forwarded or refused is free. Bursts with one firmware ID are
+forwarded to one host at a time, so a burst to another host waits until the earlier ones have completed, and responses
+keep AXI order per ID.
 
 On each host outbound master, records and messages take priority over firmware traffic between bursts.
 
@@ -994,11 +1003,11 @@ Firmware writes the window's bit to WIN_CLR_EN and polls WIN_BUSY until the bit 
 WIN_SIZE, WIN_XLAT and WIN_ATTR, and finally WIN_SET_EN.
 
 WIN_BUSY counts the segments that passed lookup through the window and have not finished, reads included. A write
-segment finishes at its memory B or its drop at a link-down, and a read segment once its last data has been passed to
-the host port or discarded, which can be a few cycles before the host accepts the last R beat. The count is raised in
-the same cycle that samples the enable, so once the WIN_CLR_EN write has completed, any later read of WIN_BUSY shows the
-bit set while a request that hit the window is unfinished. The bit clears at most 8 cycles after the last such segment
-finishes.
+segment finishes at its memory B, or, if it is dropped at a link-down, once its remaining W beats have been taken. A
+read segment finishes once its last data has been passed to the host port or discarded, which can be a few cycles before
+the host accepts the last R beat. The count is raised in the same cycle that samples the enable, so once the WIN_CLR_EN
+write has completed, any later read of WIN_BUSY shows the bit set while a request that hit the window is unfinished. The
+bit clears at most 8 cycles after the last such segment finishes.
 
 Where requests meet
 -------------------
@@ -1059,25 +1068,28 @@ A link-down affects host h only. It starts in the first cycle that ``host_link_u
 cycle), and ends in the first cycle that it is sampled high again. The port logic keeps running, keeps the AXI
 handshake rules and answers the host instead of ignoring it.
 
-From the fall cycle, every transfer on host h's inbound slave completes with SLVERR and no side effect, and pushes no
-fault record. This covers the remaining W beats of a burst in progress. Reads that were accepted before the fall and
-have not started on R are answered at once with SLVERR beats and zero data in AXI order, and a read already started on R
-finishes with SLVERR beats. A beat that is already presented on R when the link falls keeps its value until it is
-accepted, as AXI requires, and every later beat carries SLVERR and zero data. A write whose last W beat was accepted
-before the fall keeps its OKAY B and goes to memory. A write whose last W beat was not accepted before the fall is
-dropped. It never reaches memory, and if it is persistent it sets its epoch's error bit and GRP_ERR, so the first flush
-that covers it reports error even if the new driver clears GRP_ERR first.
+From the fall cycle, every transfer on host h's inbound slave completes with SLVERR and no side effect. This covers the
+remaining W beats of a burst in progress. A refused access whose lookup ends in the fall cycle or later pushes no fault
+record and is not counted in FAULT_CNT. Reads that were accepted before the fall and have not started on R are answered
+at once with SLVERR beats and zero data in AXI order, and a read already started on R finishes with SLVERR beats. A beat
+that is already presented on R when the link falls keeps its value until it is accepted, as AXI requires, and every
+later beat carries SLVERR and zero data. A write whose last W beat was accepted before the fall keeps its OKAY B and
+goes to memory. A write whose last W beat was not accepted before the fall is dropped. It never reaches memory, and if
+it is persistent it sets its epoch's error bit and GRP_ERR, so the first flush that covers it reports error even if the
+new driver clears GRP_ERR first.
 
 Pending flushes of host h still complete in order, and their sequence numbers stay used, but they write no record and
 send no message. A held FLUSH_SYNC is answered with SLVERR. Register writes follow the rules for writes above. Register
 operations of host h that were accepted before the fall and have not yet taken effect are discarded, a GRP_ERR clear
-included. A FLUSH_REQ or FLUSH_SYNC among them still takes its sequence number and a place among the pending flushes,
-and completes silently.
+included. A FLUSH_SYNC among them, or a FLUSH_REQ whose W beat was accepted before the fall, still takes its sequence
+number and a place among the pending flushes, and completes silently. A FLUSH_REQ whose W beat was not accepted before
+the fall is dropped like any write and takes no sequence number.
 
-Records and messages for host h that have not been issued on its outbound master are dropped, as are firmware accesses
-to host h that have not been issued there, including those that would be issued in the rise cycle. Those firmware
-accesses get SLVERR as described for a refused firmware access, after the earlier responses of their ID and without
-setting OUT_MISS. Transfers already issued on the outbound master complete there normally.
+Records and messages for host h that have not been issued on its outbound master are dropped. Firmware accesses to
+host h that were accepted before the rise cycle and had not been issued when the link fell are dropped, also when they
+wait in the window lookup until after the rise. Those firmware accesses get SLVERR as described for a refused firmware
+access, after the earlier responses of their ID and without setting OUT_MISS. Transfers already issued on the outbound
+master complete there normally.
 
 At the clock edge that ends the fall cycle, host h's register file returns to its reset values, except GRP_ERR and the
 sequence numbers. The fault queue is emptied, and DB_MASK and every MSI-X vector become masked. The scratchpads, the
@@ -1314,9 +1326,9 @@ Limits
        is full, the host's next read waits at the ordering point, and the host's later requests wait behind it. Other
        hosts continue.
    * - Register queue
-     - Four register operations per host wait in the register queue behind a peer-visible write. A further register
-       operation of that host waits at the ordering point until the oldest is applied, and the host's later requests
-       wait behind it. Other hosts continue.
+     - Four register operations per host, the waiting peer-visible write included, wait in the register queue. A further
+       register operation of that host waits at the ordering point until the oldest is applied, and the host's later
+       requests wait behind it. Other hosts continue.
    * - Write trackers
      - Each write segment holds a tracker from the ordering point to its memory B. A host is always granted 16 and
        never holds more than 128. A host at its limit waits, and other hosts continue.
@@ -1337,7 +1349,7 @@ Limits
      - Each direction holds 8 distinct firmware IDs and 16 bursts in flight. Up to four further bursts are accepted
        into the window lookup and wait there, and the ones after them wait at the address handshake.
    * - MSI-X
-     - At most one message every two cycles per host.
+     - Messages of a host can go out in consecutive cycles.
 
 Performance
 -----------

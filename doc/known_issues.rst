@@ -1,8 +1,8 @@
 Known issues
 ============
 
-Every failing test, missed target, check not run in CI and weakness found in the design is listed here with its
-reason. A test listed in ``dv/tests/known_issues.txt`` still runs in ``make test`` and is reported as ``XFAIL``
+Every failing test, missed target, feature not yet built, check not run in CI and weakness found in the design is
+listed here with its reason. A test listed in ``dv/tests/known_issues.txt`` still runs in ``make test`` and is reported as ``XFAIL``
 without failing the run. No test is listed there in this revision.
 
 Missed targets
@@ -29,6 +29,19 @@ Missed targets
        file and the read return, whose RTL had not changed, so both were taken back. The synthesis tool's higher
        effort gave -45.7 ps. Every unit meets timing at both corners after layout (``make pnr``), and the drain
        sequencer meets the clock after synthesis with 143 ps to spare.
+
+Features not yet built
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Feature
+     - Reason
+   * - Media scrub-and-repair engine
+     - The requirements ask for it as the third companion block of the bridge, beside the drain sequencer and the
+       mirroring engine. Its RTL, specification and tests are not yet written.
 
 Checks outside CI
 -----------------

@@ -16,11 +16,12 @@ Clock and reset
 
 The engine runs on the bridge's clock, ``clk``, and is reset by the same ``rst_n`` as the bridge, the drain sequencer,
 the fabric and the link controller. The release of ``rst_n`` is synchronized over two clock edges. While the engine is
-in reset every VALID and READY output, ``apb_pready`` and ``mirror_irq`` are low, so no port accepts a transfer.
-Every READY output is driven from a flop and rises no earlier than the cycle after the synchronized release.
-``mem_bready``, ``mem_rready`` and ``link_bready`` are then held high until the next reset. After a reset the state is OFF, every register holds its reset value and every
-ring, table and queue is empty. A transfer presented in the first cycle after ``rst_n`` rises waits for its READY and
-then completes normally. A reset of the engine alone is not a case, because the reset is shared.
+in reset every VALID and READY output, ``apb_pready`` and ``mirror_irq`` are low, so no port accepts a transfer. Every
+READY output is driven from a flop and is low until the third rising edge of ``clk`` after ``rst_n`` rises, and
+``mem_bready``, ``mem_rready`` and ``link_bready`` rise at that edge and are then held high until the next reset. After
+a reset the state is OFF, every register holds its reset value and every ring, table and queue is empty. A transfer
+presented in the first cycle after ``rst_n`` rises waits for its READY and then completes normally. A reset of the
+engine alone is not a case, because the reset is shared.
 
 Ports
 -----
@@ -98,11 +99,12 @@ stage 2 drops the match from the cycle after the entry is freed. A write is neve
 write that would not be mirrored is never held by an overlap.
 
 Stage 2 also waits while the table is full (persistent writes only), while the completion ring of the write's ID is
-full, and while the fabric AW register or the link AW queue cannot take it. A held write blocks every AW behind it,
-so hosts that write one block at the same time slow all hosts for a link round trip. This is a limit of the engine.
-MIRROR_HELD counts the cycles in which stage 2 holds a write on an overlap. An AW accepted from the bridge in cycle t
-is in stage 1 in cycle t+1 and leaves stage 2 in cycle t+2 at the earliest, so the engine adds at most 3 cycles to an
-AW that is not held.
+full, while the fabric AW register or the link AW queue cannot take it, and while 8 writes that have left the check
+still wait for the bridge's W beats. A held write blocks every AW behind it, so hosts that write one block at the same
+time slow all hosts for a link round trip. This is a limit of the engine. MIRROR_HELD counts the cycles in which stage 2
+holds a write on an overlap. An AW accepted from the bridge in cycle t is in stage 1 in cycle t+1 and leaves stage 2 in
+cycle t+2 at the earliest, so the engine adds to an AW that is not held at most 3 cycles while fewer than 8 writes wait
+for W beats.
 
 Completion
 ~~~~~~~~~~
@@ -179,11 +181,11 @@ States
      - A break in SYNC
      - Broken
 
-A link burst is outstanding from the cycle its mirrored write leaves the check until its link B is handshaken, owed
-Bs included. The link counts as up in cycle c when ``mirror_link_up`` was high in cycle c-1. An APB write that
-completes in cycle c changes the state from cycle c+1. The entry rule for SYNC means that no copy of an earlier write
-can still reach the partner after firmware has resynchronized the copies, so a later write of another ID cannot pass
-it there.
+A link burst, owed or not, is outstanding from the cycle its mirrored write leaves the check to the cycle its link B is
+handshaken, both included, so an EN 1 or RESUME written in that last cycle gets PSLVERR. The link counts as up in cycle
+c when ``mirror_link_up`` was high in cycle c-1. An APB write that completes in cycle c changes the state from cycle
+c+1. The entry rule for SYNC means that no copy of an earlier write can still reach the partner after firmware has
+resynchronized the copies, so a later write of another ID cannot pass it there.
 
 A write of MIRROR_CTRL with EN 0 enters OFF in every state, also in the cycle of a break. A write with EN 1 in SYNC or
 BROKEN has no effect. Writes still outstanding keep their treatment and complete as described above. A write that was
@@ -201,13 +203,13 @@ A break happens in cycle c if the state is SYNC in c and one of these holds:
 A link B handshaken in cycle t is matched in cycle t+1. The state is BROKEN from cycle c+1 and the cause bits of
 every cause that holds in c are set in MIRROR_STATUS.
 
-A link B matched in the break cycle completes its slot first. Then every mirrored write of every ID still waiting
-for its link B is failed, including the write that leaves the check in cycle c, which is broken and not mirrored.
-Each failed write completes with SLVERR once its fabric B is in. The link B that each failed write still owes is
-counted in its ID's owed count. When a link B of an ID arrives while that ID owes one, it is dropped and the owed
-count falls by one. Because the link keeps the order of each ID, the dropped Bs are exactly the owed ones. A link B leaves
-the outstanding count in the cycle of its handshake and the owed count in its match cycle, so an ID's owed count never
-exceeds its outstanding link bursts plus the link B handshaken in the cycle before.
+A link B matched in the break cycle completes its slot first. Then every mirrored write of every ID still waiting for
+its link B is failed, including the write that leaves the check in cycle c, which is broken and not mirrored. Each
+failed write completes with SLVERR once its fabric B is in. The link B that each failed write still owes is counted in
+its ID's owed count. When a link B of an ID arrives while that ID owes one, it is dropped and the owed count falls by
+one. Because the link keeps the order of each ID, the dropped Bs are exactly the owed ones. A link B leaves the
+outstanding count at the end of its handshake cycle and the owed count at the end of its match cycle, so an ID's owed
+count never exceeds its outstanding link bursts plus the link B handshaken in the cycle before.
 
 Timeout
 ~~~~~~~
@@ -357,9 +359,9 @@ covers mirrored writes. Firmware must set MIRROR_TIMEOUT below the drain sequenc
 fails the waiting writes with SLVERR, and the drain log shows their groups with an error pending, before the drain
 times out. The drain log goes to the fabric on the sequencer's own port and is not mirrored.
 
-The bridge's AWID of a memory write is its host number, and the engine uses bits 1:0 of AWID as the ID of its rings
-and table. The link controller must return each B with the AWID of its burst. A link B of an ID with no outstanding
-link burst is a protocol error of the controller and is dropped.
+The bridge's AWID of a memory write is its host number, 0 to 3, and other values are not allowed. The engine uses bits
+1:0 of AWID as the ID of its rings and table. The link controller must return each B with the AWID of its burst. A link
+B of an ID with no outstanding link burst is a protocol error of the controller and is dropped.
 
 Budgets
 -------
@@ -371,7 +373,7 @@ Budgets
    * - Item
      - Value
    * - Added AW latency, not held
-     - At most 3 cycles
+     - At most 3 cycles while fewer than 8 writes wait for W beats
    * - Added W latency
      - At most 2 cycles
    * - Added B latency, after the later of fabric B and link B
