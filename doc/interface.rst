@@ -376,10 +376,11 @@ cycle the lookup ends, and a burst that passed its lookup completes with that wi
 group even if the window is disabled meanwhile. A window enabled while a request is in its lookup is therefore a miss
 for that request, because its compare may have been made against the settings the window had while disabled.
 
-The lookup ends two cycles after the address handshake, or three cycles for a read whose AR handshake falls in the
-same cycle as an AW. While the host's stream or W queue is full, the request waits in the lookup and samples the enable
-again in every cycle, so its lookup can end any number of cycles after the handshake. A window that is disabled during
-that wait turns the request into a miss, even if it is enabled again before the lookup ends.
+The lookup ends two cycles after the address handshake, or three cycles for a read whose AR handshake falls in the same
+cycle as an AW. While the host's stream or W queue is full, the request waits in the lookup and samples the enable again
+in every cycle, so its lookup can end any number of cycles after the handshake. The wait includes the cycles in which a
+request is held before its lookup starts (behind the other channel's request or a request ahead of it). A window that is
+disabled during that wait turns the request into a miss, even if it is enabled again before the lookup ends.
 
 Writes
 ~~~~~~
@@ -733,14 +734,16 @@ Clearing GRP_ERR
 
 Writing 1 to GRP_ERR[0] records a clear with the group's next sequence number s. The clear is applied just before flush
 s completes, or one cycle after the group has no pending flush, whichever comes first. A flush that is still in the
-host's stream does not count as pending. Flushes requested before the clear therefore still report error. An error that
-arrives after the clear was recorded and before it is applied sets an error-after-clear bit of the group, and applying
-the clear loads GRP_ERR from that bit instead of clearing it.
+host's stream does not count as pending. Flushes requested before the clear therefore still report error. An error whose
+memory B is handshaken on the memory port in the cycle of the clear's W handshake or later, and before the clear is
+applied, sets an error-after-clear bit of the group, and applying the clear loads GRP_ERR from that bit instead of
+clearing it. Such an error therefore survives the clear, however long the clear waits in the host's stream or at the
+ordering point.
 
-While a clear is pending, a second clear with the same sequence number, with no flush requested in between, restarts
-the error-after-clear bit. A second clear with a later sequence number is ignored, because restarting the bit then
-could let a flush report success for a write that was lost. The first clear keeps its sequence number and its bit, and
-a host that still reads GRP_ERR set once that clear has been applied clears again.
+While a clear is pending, a second clear with the same sequence number, with no flush requested in between, restarts the
+error-after-clear bit from the errors since its own W handshake. A second clear with a later sequence number is ignored,
+because restarting the bit then could let a flush report success for a write that was lost. The first clear keeps its
+sequence number and its bit, and a host that still reads GRP_ERR set once that clear has been applied clears again.
 
 The clear never touches the error bit of an epoch, so a write lost in the epoch that the next flush covers still makes
 that flush report error. GRP_ERR reads the sticky bit as it stands, before any pending clear.
@@ -1064,19 +1067,21 @@ Every memory B error of host h also counts in MEM_ERR_CNT. An error on memory R 
 Link down
 ---------
 
-A link-down affects host h only. It starts in the first cycle that ``host_link_up[h]`` is sampled low (the fall
-cycle), and ends in the first cycle that it is sampled high again. The port logic keeps running, keeps the AXI
+A link-down affects host h only. It starts in the first cycle that ``host_link_up[h]`` is sampled low (the fall cycle),
+and ends in the first cycle that it is sampled high again (the rise cycle). The port logic keeps running, keeps the AXI
 handshake rules and answers the host instead of ignoring it.
 
-From the fall cycle, every transfer on host h's inbound slave completes with SLVERR and no side effect. This covers the
-remaining W beats of a burst in progress. A refused access whose lookup ends in the fall cycle or later pushes no fault
-record and is not counted in FAULT_CNT. Reads that were accepted before the fall and have not started on R are answered
-at once with SLVERR beats and zero data in AXI order, and a read already started on R finishes with SLVERR beats. A beat
-that is already presented on R when the link falls keeps its value until it is accepted, as AXI requires, and every
-later beat carries SLVERR and zero data. A write whose last W beat was accepted before the fall keeps its OKAY B and
-goes to memory. A write whose last W beat was not accepted before the fall is dropped. It never reaches memory, and if
-it is persistent it sets its epoch's error bit and GRP_ERR, so the first flush that covers it reports error even if the
-new driver clears GRP_ERR first.
+From the fall cycle, every transfer on host h's inbound slave completes with SLVERR, the remaining W beats of a burst in
+progress included. A request whose address handshake came before the fall cycle is accepted work, however late its
+window lookup ends, even after the rise, and follows the rules below. Only a request whose address handshake falls in
+the link-down, from the fall cycle to the rise cycle, is discarded with no side effect. A refused access whose lookup
+ends in the fall cycle or later, accepted work included, pushes no fault record and is not counted in FAULT_CNT. Reads
+that were accepted before the fall and have not started on R are answered at once with SLVERR beats and zero data in AXI
+order, and a read already started on R finishes with SLVERR beats. A beat that is already presented on R when the link
+falls keeps its value until it is accepted, as AXI requires, and every later beat carries SLVERR and zero data. A write
+whose last W beat was accepted before the fall keeps its OKAY B and goes to memory. A write whose last W beat was not
+accepted before the fall is dropped. It never reaches memory, and if it is persistent it sets its epoch's error bit and
+GRP_ERR, so the first flush that covers it reports error even if the new driver clears GRP_ERR first.
 
 Pending flushes of host h still complete in order, and their sequence numbers stay used, but they write no record and
 send no message. A held FLUSH_SYNC is answered with SLVERR. Register writes follow the rules for writes above. Register
@@ -1085,11 +1090,13 @@ included. A FLUSH_SYNC among them, or a FLUSH_REQ whose W beat was accepted befo
 number and a place among the pending flushes, and completes silently. A FLUSH_REQ whose W beat was not accepted before
 the fall is dropped like any write and takes no sequence number.
 
-Records and messages for host h that have not been issued on its outbound master are dropped. Firmware accesses to
-host h that were accepted before the rise cycle and had not been issued when the link fell are dropped, also when they
-wait in the window lookup until after the rise. Those firmware accesses get SLVERR as described for a refused firmware
-access, after the earlier responses of their ID and without setting OUT_MISS. Transfers already issued on the outbound
-master complete there normally.
+Records and messages for host h that have not been issued on its outbound master are dropped, and those already issued
+complete there normally.
+
+A firmware AW or AR presented on host h's outbound master in the fall cycle or earlier completes there normally.
+Firmware accesses to host h that were accepted before the rise cycle and had not been issued when the link fell are
+dropped, also when they wait in the window lookup until after the rise, and stay dropped after the rise. They get SLVERR
+as described for a refused firmware access, after the earlier responses of their ID and without setting OUT_MISS.
 
 At the clock edge that ends the fall cycle, host h's register file returns to its reset values, except GRP_ERR and the
 sequence numbers. The fault queue is emptied, and DB_MASK and every MSI-X vector become masked. The scratchpads, the
@@ -1097,8 +1104,7 @@ windows and the management file keep their contents. A peer that rings host h wh
 raise the doorbell vector once the new driver unmasks them. A DB_SET that reaches host h's register file in the fall
 cycle itself is cleared by that reset.
 
-Host h is accepted again from the cycle after ``host_link_up[h]`` rises. A transfer whose handshake falls in the rise
-cycle is still answered as during the link-down.
+Host h is accepted again from the cycle after the rise cycle.
 
 Quiesce and status
 ------------------
