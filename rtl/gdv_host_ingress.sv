@@ -64,6 +64,9 @@ module gdv_host_ingress
   logic                             accept_lookup_valid;
   host_req_t                        accept_lookup_req;
   logic                             accept_lookup_down;
+  logic                             accept_lookup_stale;
+  logic          [ NUM_WINDOWS-1:0] accept_lookup_mask;
+  logic          [ NUM_WINDOWS-1:0] win_enabled;
   logic                             lookup_accept_ready;
   logic                             lookup_stream_push;
   stream_entry_t                    lookup_stream_entry;
@@ -85,6 +88,10 @@ module gdv_host_ingress
   reg_fill_t                        wpath_stream_fill_data;
   logic                             wpath_fault_push;
   fault_rec_t                       wpath_fault_rec;
+  logic                             wpath_clear;
+  logic          [     GROUP_W-1:0] wpath_clear_group;
+  logic                             clear_mark_q;
+  logic          [     GROUP_W-1:0] clear_group_q;
   logic                             lookup_drain_idle;
   logic                             stream_drain_idle;
   logic                             wpath_drain_idle;
@@ -99,6 +106,10 @@ module gdv_host_ingress
   end
 
   assign link_served = link_up && link_q;
+
+  for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_enabled
+    assign win_enabled[w] = regs_ingress_win_cfg[w].en;
+  end
 
   gdv_ingress_accept u_accept (
       .clk                    (clk),
@@ -122,9 +133,12 @@ module gdv_host_ingress
       .hin_arburst            (hin_arburst),
       .hin_aruser             (hin_aruser),
       .route_ingress_rd_credit(route_ingress_rd_credit),
+      .win_enabled            (win_enabled),
       .accept_lookup_valid    (accept_lookup_valid),
       .accept_lookup_req      (accept_lookup_req),
       .accept_lookup_down     (accept_lookup_down),
+      .accept_lookup_stale    (accept_lookup_stale),
+      .accept_lookup_mask     (accept_lookup_mask),
       .lookup_accept_ready    (lookup_accept_ready)
   );
 
@@ -135,6 +149,8 @@ module gdv_host_ingress
       .accept_lookup_valid         (accept_lookup_valid),
       .accept_lookup_req           (accept_lookup_req),
       .accept_lookup_down          (accept_lookup_down),
+      .accept_lookup_stale         (accept_lookup_stale),
+      .accept_lookup_mask          (accept_lookup_mask),
       .lookup_accept_ready         (lookup_accept_ready),
       .regs_ingress_win_cfg        (regs_ingress_win_cfg),
       .lookup_stream_push          (lookup_stream_push),
@@ -201,6 +217,8 @@ module gdv_host_ingress
       .wpath_stream_fill_data (wpath_stream_fill_data),
       .wpath_fault_push       (wpath_fault_push),
       .wpath_fault_rec        (wpath_fault_rec),
+      .wpath_clear            (wpath_clear),
+      .wpath_clear_group      (wpath_clear_group),
       .wpath_drain_idle       (wpath_drain_idle)
   );
 
@@ -242,8 +260,22 @@ module gdv_host_ingress
       .ingress_regs_win_busy         (ingress_regs_win_busy)
   );
 
-  // clear marks, driven by the stream once the mend lands
-  assign ingress_flush_clear_mark  = 1'b0;
-  assign ingress_flush_clear_group = '0;
+  // clear mark, the cycle after the W handshake of a live GRP_ERR clear
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_mark_q <= 1'b0;
+    end else begin
+      clear_mark_q <= wpath_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wpath_clear) begin
+      clear_group_q <= wpath_clear_group;
+    end
+  end
+
+  assign ingress_flush_clear_mark  = clear_mark_q;
+  assign ingress_flush_clear_group = clear_group_q;
 
 endmodule

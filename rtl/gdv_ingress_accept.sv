@@ -23,9 +23,12 @@ module gdv_ingress_accept
     input  logic      [AXI_BURST_W-1:0] hin_arburst,
     input  logic      [HOST_USER_W-1:0] hin_aruser,
     input  logic                        route_ingress_rd_credit,
+    input  logic      [NUM_WINDOWS-1:0] win_enabled,
     output logic                        accept_lookup_valid,
     output host_req_t                   accept_lookup_req,
     output logic                        accept_lookup_down,
+    output logic                        accept_lookup_stale,
+    output logic      [NUM_WINDOWS-1:0] accept_lookup_mask,
     input  logic                        lookup_accept_ready
 );
 
@@ -33,9 +36,13 @@ module gdv_ingress_accept
   logic                        aw_valid_q;
   host_req_t                   aw_req_q;
   logic                        aw_down_q;
+  logic                        aw_stale_q;
+  logic      [NUM_WINDOWS-1:0] aw_mask_q;
   logic                        ar_valid_q;
   host_req_t                   ar_req_q;
   logic                        ar_down_q;
+  logic                        ar_stale_q;
+  logic      [NUM_WINDOWS-1:0] ar_mask_q;
   logic                        ar_older_q;
   logic      [RD_CREDIT_W-1:0] rd_credit_q;
 
@@ -67,7 +74,13 @@ module gdv_ingress_accept
 
   assign accept_lookup_valid = aw_valid_q || ar_valid_q;
   assign accept_lookup_req   = pick_aw ? aw_req_q : ar_req_q;
-  assign accept_lookup_down  = (pick_aw ? aw_down_q : ar_down_q) || !link_served;
+  assign accept_lookup_down  = pick_aw ? aw_down_q : ar_down_q;
+
+  // a link-down since the handshake, or now
+  assign accept_lookup_stale = (pick_aw ? aw_stale_q : ar_stale_q) || !link_served;
+
+  // windows enabled in every cycle the request has waited here
+  assign accept_lookup_mask  = pick_aw ? aw_mask_q : ar_mask_q;
 
   // closed during a quiesce, on a down link as well
   assign hin_awready         = open_q && !drain_ingress_quiesce && (!aw_valid_q || aw_take);
@@ -99,17 +112,22 @@ module gdv_ingress_accept
     ar_req_in.user  = hin_aruser;
   end
 
-  // held AW
+  // held AW, down only for a handshake during a link-down
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_valid_q <= 1'b0;
       aw_down_q  <= 1'b0;
+      aw_stale_q <= 1'b0;
+      aw_mask_q  <= '0;
     end else if (aw_fire) begin
       aw_valid_q <= 1'b1;
       aw_down_q  <= !link_served;
+      aw_stale_q <= 1'b0;
+      aw_mask_q  <= '1;
     end else begin
       aw_valid_q <= aw_keep;
-      aw_down_q  <= aw_down_q || !link_served;
+      aw_stale_q <= aw_stale_q || !link_served;
+      aw_mask_q  <= aw_mask_q & win_enabled;
     end
   end
 
@@ -124,12 +142,17 @@ module gdv_ingress_accept
     if (!rst_n) begin
       ar_valid_q <= 1'b0;
       ar_down_q  <= 1'b0;
+      ar_stale_q <= 1'b0;
+      ar_mask_q  <= '0;
     end else if (ar_fire) begin
       ar_valid_q <= 1'b1;
       ar_down_q  <= !link_served;
+      ar_stale_q <= 1'b0;
+      ar_mask_q  <= '1;
     end else begin
       ar_valid_q <= ar_keep;
-      ar_down_q  <= ar_down_q || !link_served;
+      ar_stale_q <= ar_stale_q || !link_served;
+      ar_mask_q  <= ar_mask_q & win_enabled;
     end
   end
 

@@ -8,6 +8,8 @@ module gdv_ingress_lookup
     input  logic                             accept_lookup_valid,
     input  host_req_t                        accept_lookup_req,
     input  logic                             accept_lookup_down,
+    input  logic                             accept_lookup_stale,
+    input  logic          [ NUM_WINDOWS-1:0] accept_lookup_mask,
     output logic                             lookup_accept_ready,
     input  win_cfg_t      [ NUM_WINDOWS-1:0] regs_ingress_win_cfg,
     output logic                             lookup_stream_push,
@@ -41,6 +43,7 @@ module gdv_ingress_lookup
 
   typedef struct packed {
     logic               defined;
+    logic               clear;
     seg_op_e            wr_op;
     seg_op_e            rd_op;
     logic [GROUP_W-1:0] group;
@@ -119,6 +122,7 @@ module gdv_ingress_lookup
       if (grp_reg <= HREG_GRP_ERR) begin
         decode.wr_op = SEG_GRP_WRITE;
       end
+      decode.clear = (grp_reg == HREG_GRP_ERR);
     end
     return decode;
   endfunction
@@ -126,6 +130,7 @@ module gdv_ingress_lookup
   logic                                      valid_s2_q;
   lookup_s2_t                                info_s2_q;
   logic                                      down_s2_q;
+  logic                                      stale_s2_q;
   logic          [          NUM_WINDOWS-1:0] match_s2_q;
   logic          [            RD_SLOT_W-1:0] rd_slot_q;
   logic                                      rd_alloc_valid_q;
@@ -148,7 +153,8 @@ module gdv_ingress_lookup
   logic                                      hit_s2;
   logic                                      perm_fault_s2;
   fault_cause_e                              cause_s2;
-  logic                                      down_s2;
+  logic                                      stale_s2;
+  logic                                      refused_s2;
   logic                                      drop_s2;
   logic          [               XLAT_W-1:0] page_s2;
   logic          [           MEM_ADDR_W-1:0] mem_addr_s2;
@@ -199,14 +205,16 @@ module gdv_ingress_lookup
     if (!rst_n) begin
       valid_s2_q <= 1'b0;
       down_s2_q  <= 1'b0;
+      stale_s2_q <= 1'b0;
       match_s2_q <= '0;
     end else if (load_s2) begin
       valid_s2_q <= 1'b1;
       down_s2_q  <= accept_lookup_down;
-      match_s2_q <= match_s1;
+      stale_s2_q <= accept_lookup_stale;
+      match_s2_q <= match_s1 & accept_lookup_mask;
     end else begin
       valid_s2_q <= valid_s2_q && !fire_s2;
-      down_s2_q  <= down_s2_q || !link_served;
+      stale_s2_q <= stale_s2_q || !link_served;
       match_s2_q <= match_s2_q & enable_s2;
     end
   end
@@ -256,11 +264,14 @@ module gdv_ingress_lookup
     end
   end
 
-  assign down_s2 = down_s2_q || !link_served;
-  assign drop_s2 = (cause_s2 != FAULT_NONE) || down_s2;
+  // work accepted before a fall goes on into the stream as stale. A register write among it is dropped here,
+  // because its beat comes after the fall and is cut.
+  assign stale_s2 = stale_s2_q || !link_served;
+  assign refused_s2 = (cause_s2 != FAULT_NONE);
+  assign drop_s2 = refused_s2 || down_s2_q || (stale_s2 && info_s2_q.is_reg && info_s2_q.req.write);
 
   always_comb begin
-    if (drop_s2) begin
+    if (drop_s2 || stale_s2) begin
       kind_s2 = WKIND_DROP;
     end else if (info_s2_q.is_reg) begin
       kind_s2 = WKIND_REG;
@@ -273,6 +284,7 @@ module gdv_ingress_lookup
   always_comb begin
     entry_s2             = '0;
     entry_s2.seg.rd_slot = info_s2_q.req.write ? '0 : rd_slot_q;
+    entry_s2.seg.stale   = stale_s2;
     if (info_s2_q.is_reg) begin
       entry_s2.seg.op = info_s2_q.req.write ? info_s2_q.decode.wr_op : info_s2_q.decode.rd_op;
       entry_s2.seg.last = 1'b1;
@@ -292,24 +304,28 @@ module gdv_ingress_lookup
     end
   end
 
-  assign lookup_stream_push           = fire_s2 && !drop_s2;
-  assign lookup_stream_entry          = entry_s2;
+  assign lookup_stream_push            = fire_s2 && !drop_s2;
+  assign lookup_stream_entry           = entry_s2;
 
-  assign lookup_wpath_beat_push       = fire_s2 && info_s2_q.req.write;
-  assign lookup_wpath_beat_entry.kind = kind_s2;
-  assign lookup_wpath_beat_entry.req  = info_s2_q.req;
-  assign lookup_wpath_beat_entry.slot = stream_lookup_slot;
+  assign lookup_wpath_beat_push        = fire_s2 && info_s2_q.req.write;
+  assign lookup_wpath_beat_entry.kind  = kind_s2;
+  assign lookup_wpath_beat_entry.req   = info_s2_q.req;
+  assign lookup_wpath_beat_entry.slot  = stream_lookup_slot;
+  assign lookup_wpath_beat_entry.clear = info_s2_q.decode.clear;
+  assign lookup_wpath_beat_entry.group = info_s2_q.decode.group;
 
-  assign lookup_wpath_row_push        = fire_s2 && info_s2_q.req.write && (kind_s2 == WKIND_MEM);
-  assign lookup_wpath_row_entry.first = info_s2_q.req.addr[BLOCK_LSB-1:BEAT_LSB];
-  assign lookup_wpath_row_entry.len   = info_s2_q.req.len[SEG_BEAT_W-1:0];
+  // a stale write keeps its row, which is padded out as a drop
+  assign lookup_wpath_row_push         = fire_s2 && info_s2_q.req.write && !info_s2_q.is_reg && !drop_s2;
+  assign lookup_wpath_row_entry.first  = info_s2_q.req.addr[BLOCK_LSB-1:BEAT_LSB];
+  assign lookup_wpath_row_entry.len    = info_s2_q.req.len[SEG_BEAT_W-1:0];
+  assign lookup_wpath_row_entry.stale  = stale_s2;
 
-  assign lookup_fault_push            = fire_s2 && (cause_s2 != FAULT_NONE) && !down_s2;
-  assign lookup_fault_rec             = fault_record(info_s2_q.req, cause_s2);
+  assign lookup_fault_push             = fire_s2 && refused_s2 && !down_s2_q && !stale_s2;
+  assign lookup_fault_rec              = fault_record(info_s2_q.req, cause_s2);
 
-  assign lookup_busy_inc              = fire_s2 && !drop_s2 && !info_s2_q.is_reg;
-  assign lookup_busy_window           = window_s2;
-  assign lookup_busy_two              = info_s2_q.split;
+  assign lookup_busy_inc               = fire_s2 && !drop_s2 && !info_s2_q.is_reg;
+  assign lookup_busy_window            = window_s2;
+  assign lookup_busy_two               = info_s2_q.split;
 
   logic [RD_SLOTS-1:0] free_slot_q;
   logic [RD_SLOTS-1:0] free_after;
@@ -368,7 +384,7 @@ module gdv_ingress_lookup
       rd_alloc_q.slot  <= rd_slot_q;
       rd_alloc_q.id    <= info_s2_q.req.id;
       rd_alloc_q.len   <= info_s2_q.req.len;
-      rd_alloc_q.fault <= drop_s2;
+      rd_alloc_q.fault <= drop_s2 || stale_s2;
     end
   end
 

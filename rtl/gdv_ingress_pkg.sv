@@ -42,12 +42,15 @@ package gdv_ingress_pkg;
     wkind_e                  kind;
     host_req_t               req;
     logic [STREAM_PTR_W-1:0] slot;
+    logic                    clear;
+    logic [GROUP_W-1:0]      group;
   } wbeat_entry_t;
 
   // row packing entry, one per memory write
   typedef struct packed {
     logic [LANE_W-1:0]     first;
     logic [SEG_BEAT_W-1:0] len;
+    logic                  stale;
   } wrow_entry_t;
 
   // register write data handed to the stream queue

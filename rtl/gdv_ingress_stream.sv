@@ -83,7 +83,7 @@ module gdv_ingress_stream
       end else if (push_here) begin
         beat_in_q[i] <= 1'b0;
         dead_q[i]    <= 1'b0;
-        stale_q[i]   <= !link_served;
+        stale_q[i]   <= !link_served || lookup_stream_entry.seg.stale;
       end else begin
         if (fill_here) begin
           beat_in_q[i] <= 1'b1;

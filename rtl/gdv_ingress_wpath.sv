@@ -26,6 +26,8 @@ module gdv_ingress_wpath
     output reg_fill_t                      wpath_stream_fill_data,
     output logic                           wpath_fault_push,
     output fault_rec_t                     wpath_fault_rec,
+    output logic                           wpath_clear,
+    output logic         [    GROUP_W-1:0] wpath_clear_group,
     output logic                           wpath_drain_idle
 );
 
@@ -147,9 +149,10 @@ module gdv_ingress_wpath
   assign wpath_lookup_beat_full = beat_full;
   assign wpath_lookup_row_full = row_full;
 
-  // entries held at a link fall have their beats dropped and their rows padded
+  // entries held at a link fall have their beats dropped and their rows padded, as have the rows of writes
+  // that were still in their lookup at the fall
   assign cut = !link_served || (cut_left_q != '0);
-  assign pad_mode = !link_served || (pad_left_q != '0);
+  assign pad_mode = !link_served || (pad_left_q != '0) || (!row_empty && row_head.stale);
   assign beat_last = (beat_index_q == beat_head.req.len);
   assign drop_beat = (beat_head.kind == WKIND_DROP) || cut;
   assign mem_beat = (beat_head.kind == WKIND_MEM) && !cut;
@@ -163,7 +166,7 @@ module gdv_ingress_wpath
   // host w ready is taken from registered state alone and leaves out the link, so a memory beat
   // presented in the fall cycle waits one cycle and is then dropped.
   assign take_ok = (!beat_last || !b_full) && ((beat_head.kind != WKIND_MEM) || (cut_left_q != '0) ||
-                   ((pad_left_q == '0) && (!row_close || row_out_free)));
+                   ((pad_left_q == '0) && !row_head.stale && (!row_close || row_out_free)));
   assign hin_wready = !beat_empty && take_ok;
   assign w_fire = hin_wvalid && hin_wready;
   assign beat_pop = w_fire && beat_last;
@@ -199,6 +202,10 @@ module gdv_ingress_wpath
 
   assign wpath_fault_push = w_fire && reg_beat && reg_dead;
   assign wpath_fault_rec = fault_record(beat_head.req, FAULT_REG);
+
+  // GRP_ERR clear taken as live register data
+  assign wpath_clear = w_fire && reg_beat && !reg_dead && beat_head.clear && lane_data[0];
+  assign wpath_clear_group = beat_head.group;
 
   // B
   assign b_push_data.id = beat_head.req.id;
