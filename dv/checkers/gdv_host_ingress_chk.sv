@@ -2,61 +2,78 @@ module gdv_host_ingress_chk
   import gdv_pkg::*;
   import gdv_ingress_pkg::*;
 (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic                                          link_served,
-    input logic                                          hin_awready,
-    input logic                                          hin_wvalid,
-    input logic                                          hin_wready,
-    input logic                                          hin_wlast,
-    input logic                                          hin_bvalid,
-    input logic                                          hin_bready,
-    input logic     [    HOST_ID_W-1:0]                  hin_bid,
-    input logic     [   AXI_RESP_W-1:0]                  hin_bresp,
-    input logic                                          hin_arvalid,
-    input logic                                          hin_arready,
-    input logic                                          ingress_tracker_seg_valid,
-    input seg_t                                          ingress_tracker_seg,
-    input logic                                          tracker_ingress_seg_ready,
-    input logic                                          ingress_sched_row_valid,
-    input wrow_t                                         ingress_sched_row,
-    input logic                                          sched_ingress_row_ready,
-    input logic                                          ingress_route_rd_alloc_valid,
-    input logic                                          route_ingress_rd_credit,
-    input logic                                          tracker_ingress_win_dec_valid,
-    input logic     [        WIN_W-1:0]                  tracker_ingress_win_dec_window,
-    input logic                                          route_ingress_win_dec_valid,
-    input logic     [        WIN_W-1:0]                  route_ingress_win_dec_window,
-    input logic     [FAULT_COUNT_W-1:0]                  ingress_regs_fault_count,
-    input logic                                          ingress_regs_fault_push,
-    input logic                                          ingress_regs_fault_drop,
-    input logic                                          regs_ingress_fault_pop,
-    input logic                                          lookup_stream_push,
-    input logic                                          stream_lookup_full,
-    input logic                                          lookup_wpath_beat_push,
-    input logic                                          wpath_lookup_beat_full,
-    input logic                                          lookup_wpath_row_push,
-    input logic                                          wpath_lookup_row_full,
-    input logic                                          lookup_fault_push,
-    input logic                                          fault_lookup_busy,
-    input win_cfg_t [  NUM_WINDOWS-1:0]                  regs_ingress_win_cfg,
-    input logic                                          lookup_busy_inc,
-    input logic     [        WIN_W-1:0]                  lookup_busy_window,
-    input logic                                          lookup_busy_two,
-    input logic     [  NUM_WINDOWS-1:0][WIN_COUNT_W-1:0] win_count,
-    input logic                                          win_inc,
-    input logic     [        WIN_W-1:0]                  win_inc_window,
-    input logic                                          win_inc_two,
-    input logic     [  RD_CREDIT_W-1:0]                  rd_credit,
-    input logic                                          wpath_beat_last,
-    input logic                                          wpath_place,
-    input logic                                          wpath_row_empty,
-    input logic                                          wpath_b_push,
-    input logic                                          wpath_b_full,
-    input logic                                          wpath_row_emit,
-    input wrow_t                                         wpath_row_next,
-    input logic                                          wpath_row_out_full,
-    input logic                                          drain_ingress_quiesce
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               link_served,
+    input logic                                               hin_awready,
+    input logic                                               hin_wvalid,
+    input logic                                               hin_wready,
+    input logic                                               hin_wlast,
+    input logic                                               hin_bvalid,
+    input logic                                               hin_bready,
+    input logic          [    HOST_ID_W-1:0]                  hin_bid,
+    input logic          [   AXI_RESP_W-1:0]                  hin_bresp,
+    input logic                                               hin_arvalid,
+    input logic                                               hin_arready,
+    input logic                                               ingress_tracker_seg_valid,
+    input seg_t                                               ingress_tracker_seg,
+    input logic                                               tracker_ingress_seg_ready,
+    input logic                                               ingress_sched_row_valid,
+    input wrow_t                                              ingress_sched_row,
+    input logic                                               sched_ingress_row_ready,
+    input logic                                               ingress_route_rd_alloc_valid,
+    input logic                                               route_ingress_rd_credit,
+    input logic                                               tracker_ingress_win_dec_valid,
+    input logic          [        WIN_W-1:0]                  tracker_ingress_win_dec_window,
+    input logic                                               route_ingress_win_dec_valid,
+    input logic          [        WIN_W-1:0]                  route_ingress_win_dec_window,
+    input logic          [FAULT_COUNT_W-1:0]                  ingress_regs_fault_count,
+    input logic                                               ingress_regs_fault_push,
+    input logic                                               ingress_regs_fault_drop,
+    input logic                                               regs_ingress_fault_pop,
+    input logic                                               lookup_stream_push,
+    input stream_entry_t                                      lookup_stream_entry,
+    input logic                                               stream_lookup_full,
+    input logic                                               lookup_wpath_beat_push,
+    input wbeat_entry_t                                       lookup_wpath_beat_entry,
+    input logic                                               wpath_lookup_beat_full,
+    input logic                                               lookup_wpath_row_push,
+    input wrow_entry_t                                        lookup_wpath_row_entry,
+    input logic                                               wpath_lookup_row_full,
+    input logic                                               lookup_fault_push,
+    input logic                                               fault_lookup_busy,
+    input win_cfg_t      [  NUM_WINDOWS-1:0]                  regs_ingress_win_cfg,
+    input logic                                               lookup_busy_inc,
+    input logic          [        WIN_W-1:0]                  lookup_busy_window,
+    input logic                                               lookup_busy_two,
+    input logic          [  NUM_WINDOWS-1:0][WIN_COUNT_W-1:0] win_count,
+    input logic                                               win_inc,
+    input logic          [        WIN_W-1:0]                  win_inc_window,
+    input logic                                               win_inc_two,
+    input logic          [  RD_CREDIT_W-1:0]                  rd_credit,
+    input logic                                               wpath_beat_last,
+    input logic                                               wpath_place,
+    input logic                                               wpath_row_empty,
+    input logic                                               wpath_b_push,
+    input logic                                               wpath_b_full,
+    input logic                                               wpath_row_emit,
+    input wrow_t                                              wpath_row_next,
+    input logic                                               wpath_row_out_full,
+    input logic                                               wpath_stream_fill,
+    input logic                                               ingress_flush_clear_mark,
+    input logic                                               lookup_fire,
+    input logic                                               lookup_load,
+    input logic                                               lookup_down,
+    input logic                                               lookup_stale,
+    input logic          [  NUM_WINDOWS-1:0]                  lookup_match,
+    input logic          [  NUM_WINDOWS-1:0]                  accept_lookup_mask,
+    input logic                                               aw_held,
+    input logic                                               aw_fire,
+    input logic          [  NUM_WINDOWS-1:0]                  aw_mask,
+    input logic                                               ar_held,
+    input logic                                               ar_fire,
+    input logic          [  NUM_WINDOWS-1:0]                  ar_mask,
+    input logic                                               drain_ingress_quiesce
 );
 
   localparam int unsigned AR_INFLIGHT_MAX = 3;
@@ -133,10 +150,71 @@ module gdv_host_ingress_chk
                    ingress_regs_fault_drop |-> ingress_regs_fault_push && !regs_ingress_fault_pop &&
                    (ingress_regs_fault_count == FAULT_COUNT_W'(FAULT_DEPTH)));
 
-  // nothing enters the stream, the window counts or the fault queue while down
-  a_down_quiet :
+  // no fault record while down, and what enters the stream then is stale
+  a_down_no_fault :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !link_served |-> !lookup_stream_push && !lookup_busy_inc && !ingress_regs_fault_push);
+                   !link_served |-> !lookup_fault_push && !ingress_regs_fault_push);
+
+  a_down_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !link_served && lookup_stream_push |-> lookup_stream_entry.seg.stale);
+
+  a_down_row_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !link_served && lookup_wpath_row_push |-> lookup_wpath_row_entry.stale);
+
+  // a request handshaken during a link-down leaves no trace at its lookup
+  a_down_discard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lookup_fire && lookup_down |->
+                   !lookup_stream_push && !lookup_wpath_row_push && !lookup_busy_inc && !lookup_fault_push &&
+                   (!lookup_wpath_beat_push || (lookup_wpath_beat_entry.kind == WKIND_DROP)));
+
+  // stale work pushes no fault record, and its W beats are dropped
+  a_stale_no_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_fire && lookup_stale |-> !lookup_fault_push);
+
+  a_stale_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lookup_wpath_beat_push && lookup_stale |-> (lookup_wpath_beat_entry.kind == WKIND_DROP));
+
+  a_stale_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lookup_stream_push |-> (lookup_stream_entry.seg.stale == lookup_stale));
+
+  a_stale_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lookup_wpath_row_push |-> (lookup_wpath_row_entry.stale == lookup_stale));
+
+  // a held request keeps only the windows enabled in every cycle since its handshake
+  for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_mask
+    a_aw_mask :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     aw_held && !aw_fire && !regs_ingress_win_cfg[w].en |=> !aw_mask[w]);
+
+    a_ar_mask :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ar_held && !ar_fire && !regs_ingress_win_cfg[w].en |=> !ar_mask[w]);
+
+    a_aw_mask_fresh :
+    assert property (@(posedge clk) disable iff (!rst_n) aw_fire |=> aw_mask[w]);
+
+    a_ar_mask_fresh :
+    assert property (@(posedge clk) disable iff (!rst_n) ar_fire |=> ar_mask[w]);
+  end
+
+  a_match_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lookup_load |=> ((lookup_match & ~$past(
+      accept_lookup_mask
+  )) == '0));
+
+  // a clear mark follows the W handshake that filled a register write, with the link served
+  a_clear_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ingress_flush_clear_mark |-> $past(
+      hin_wvalid && hin_wready && link_served && wpath_stream_fill
+  ));
 
   // a segment is counted only through an enabled window
   a_busy_enabled :
@@ -260,6 +338,17 @@ bind gdv_host_ingress gdv_host_ingress_chk u_chk (
     .win_inc_window    (u_win_busy.inc_window_q),
     .win_inc_two       (u_win_busy.inc_two_q),
     .rd_credit         (u_accept.rd_credit_q),
+    .lookup_fire       (u_lookup.fire_s2),
+    .lookup_load       (u_lookup.load_s2),
+    .lookup_down       (u_lookup.down_s2_q),
+    .lookup_stale      (u_lookup.stale_s2),
+    .lookup_match      (u_lookup.match_s2_q),
+    .aw_held           (u_accept.aw_valid_q),
+    .aw_fire           (u_accept.aw_fire),
+    .aw_mask           (u_accept.aw_mask_q),
+    .ar_held           (u_accept.ar_valid_q),
+    .ar_fire           (u_accept.ar_fire),
+    .ar_mask           (u_accept.ar_mask_q),
     .wpath_beat_last   (u_wpath.beat_last),
     .wpath_place       (u_wpath.place),
     .wpath_row_empty   (u_wpath.row_empty),
