@@ -169,6 +169,21 @@ void ReferenceModel::link_fall(int host, uint64_t cycle) {
     if (marked) hosts_[other].obligations[kVectorDoorbell].definite = false;
   }
 
+  // A refused access accepted before the fall may still wait in its lookup, and then it pushes no record and is
+  // not counted. Without an answer there is no proof that its lookup ended first.
+  for (auto& entry : requests_) {
+    Request& pending = entry.second;
+    if (pending.host != host || pending.link_down || pending.fault_cycle == kNever || pending.ev.cycle >= cycle)
+      continue;
+    const bool answered = pending.write ? pending.b_done : pending.beats_returned > 0;
+    if (answered || pending.fault_cycle >= cycle) continue;
+    auto counted = std::find(state.fault_cycles.begin(), state.fault_cycles.end(), pending.fault_cycle);
+    if (counted == state.fault_cycles.end()) continue;
+    state.fault_cycles.erase(counted);
+    state.fault_maybe_cycles.push_back(pending.fault_cycle);
+    pending.fault_cycle = kNever;
+  }
+
   // records, messages and firmware bursts not yet issued are dropped
   reset_host_registers(host, cycle);
 }
@@ -243,18 +258,19 @@ Lookup ReferenceModel::classify(int host, const AddrEvent& ev, bool write, const
 void ReferenceModel::lookup_candidates(Request& request) {
   request.candidates.clear();
   const uint64_t first = request.ev.cycle;
-  const uint64_t last = std::min(now_, first + kLookupCycles);
-  auto add = [&](const WinTable& table) {
-    Lookup look = classify(request.host, request.ev, request.write, table);
-    for (const Lookup& seen : request.candidates) {
-      if (seen == look) return;
-    }
-    request.candidates.push_back(look);
+
+  // The enable of cycle c is the table after the APB writes of cycles up to c - 1. A window must be enabled in
+  // every cycle from first + 1 to the end of the lookup, so its enables are ANDed over those tables.
+  const uint64_t known = std::max(first, std::min(now_, request.lookup_end - 1));
+  WinTable table = windows_at(request.host, known);
+  auto mask = [&](const WinTable& other) {
+    for (int index = 0; index < kWindows; ++index) table[index].en = table[index].en && other[index].en;
   };
-  add(windows_at(request.host, first));
+  mask(windows_at(request.host, first));
   for (const auto& entry : hosts_[request.host].windows) {
-    if (entry.first > first && entry.first <= last) add(entry.second);
+    if (entry.first > first && entry.first <= known) mask(entry.second);
   }
+  request.candidates.push_back(classify(request.host, request.ev, request.write, table));
 }
 
 // prefer is the kind an observation showed, or -1
@@ -272,7 +288,7 @@ void ReferenceModel::resolve(Request& request, int prefer) {
   }
   request.resolved = true;
   request.look = chosen;
-  const uint64_t stamp = std::min(now_, request.ev.cycle + kLookupCycles);
+  const uint64_t stamp = std::min(now_, request.lookup_end);
 
   if (request.link_down) return;
   if (chosen.kind == Kind::fault) {
@@ -302,7 +318,7 @@ bool ReferenceModel::late_miss_possible(const Request& request, uint64_t by, Loo
   }
   const uint64_t overtaken = horizon_after(request.host, request.stream, false);
   for (const auto& entry : hosts_[request.host].windows) {
-    if (entry.first <= request.ev.cycle + kLookupCycles || entry.first > by || entry.first >= overtaken) continue;
+    if (entry.first < request.lookup_end || entry.first > by || entry.first >= overtaken) continue;
     const Lookup candidate = classify(request.host, request.ev, request.write, entry.second);
     if (candidate.kind == Kind::fault) {
       look = candidate;
@@ -343,7 +359,7 @@ void ReferenceModel::advance(uint64_t cycle) {
   while (!pending_lookup_.empty()) {
     Request* pending = request(pending_lookup_.front());
     if (pending && !pending->resolved) {
-      if (pending->ev.cycle + kLookupCycles >= now_) break;
+      if (pending->lookup_end >= now_) break;
       lookup_candidates(*pending);
       bool same_kind = true;
       for (const Lookup& look : pending->candidates) same_kind &= look.kind == pending->candidates[0].kind;
@@ -416,6 +432,8 @@ void ReferenceModel::on_host_in_aw(const AddrEvent& ev) {
   request.write = true;
   request.ev = ev;
   request.link_down = link_down_at(ev.host, ev.cycle);
+  request.lookup_end = ev.cycle + kLookupCycles;
+  state.last_aw_cycle = ev.cycle;
   request.offset = static_cast<uint32_t>(ev.addr & 0xFFF);
   const size_t bytes = (size_t(ev.len) + 1) * 32;
   request.data.assign(bytes, 0);
@@ -597,6 +615,7 @@ void ReferenceModel::on_host_in_ar(const AddrEvent& ev) {
   request.write = false;
   request.ev = ev;
   request.link_down = link_down_at(ev.host, ev.cycle);
+  request.lookup_end = ev.cycle + kLookupCycles + (state.last_aw_cycle == ev.cycle ? 1 : 0);
   request.offset = static_cast<uint32_t>(ev.addr & 0xFFF);
   const uint64_t id = request.id;
   requests_[id] = request;

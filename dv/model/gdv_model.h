@@ -29,7 +29,8 @@ constexpr uint32_t kBlockId = 0x47440100u;
 constexpr uint32_t kRecordId = 0x100;
 constexpr uint32_t kMessageId = 0x101;
 
-// lookup ends this many cycles after the address handshake unless a full stream holds it
+// lookup ends this many cycles after the address handshake unless a full stream holds it, one more for a read
+// handshaken in the cycle of an AW
 constexpr uint64_t kLookupCycles = 2;
 
 // counts may trail their events by kSettleCycles; kHorizonSlack is the model's own allowance for a register
@@ -147,6 +148,8 @@ struct Request {
   bool write = true;
   AddrEvent ev;
   bool link_down = false;
+  uint64_t lookup_end = 0;
+  uint64_t fault_cycle = kNever;
   std::vector<Lookup> candidates;
   bool resolved = false;
   Lookup look;
@@ -227,6 +230,7 @@ struct HostState {
   bool link_up = true;
   std::vector<std::pair<uint64_t, uint64_t>> down;  // fall and rise cycles
   uint64_t next_stream = 0;
+  uint64_t last_aw_cycle = kNever;
   std::deque<uint64_t> aw_waiting_w;
   std::deque<WideWEvent> early_w;
   std::deque<uint64_t> b_order;
@@ -257,6 +261,8 @@ struct HostState {
   FaultQueueState fault_queue;
   std::vector<std::pair<uint64_t, uint64_t>> fault_pops;
   std::vector<uint64_t> fault_cycles;
+  // faults of requests that may still have been in their lookup at a fall, so FAULT_CNT may or may not count them
+  std::vector<uint64_t> fault_maybe_cycles;
   std::vector<uint64_t> fault_drop_cycles;
   std::vector<uint64_t> mem_err_cycles;
   std::vector<std::pair<uint64_t, WinTable>> windows;

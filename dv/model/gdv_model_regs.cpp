@@ -125,6 +125,8 @@ void ReferenceModel::fault_push(int host, const Request& request, uint64_t cycle
     return;
   }
   state.fault_cycles.push_back(cycle);
+  auto owner = requests_.find(request.id);
+  if (owner != requests_.end()) owner->second.fault_cycle = cycle;
   const AddrEvent& ev = request.ev;
   std::array<uint32_t, 4> record{};
   record[0] = static_cast<uint32_t>(ev.addr);
@@ -851,7 +853,8 @@ void ReferenceModel::apb_read(const ApbEvent& ev) {
     }
     case Apb::fault_cnt:
       range(count_between(state.fault_cycles, ev.cycle > kSettleCycles ? ev.cycle - kSettleCycles : 0),
-            count_between(state.fault_cycles, ev.cycle + kLookupCycles));
+            count_between(state.fault_cycles, ev.cycle + kLookupCycles) +
+                count_between(state.fault_maybe_cycles, ev.cycle + kLookupCycles));
       break;
     case Apb::fault_drop:
       range(count_between(state.fault_drop_cycles, ev.cycle > kSettleCycles ? ev.cycle - kSettleCycles : 0),

@@ -97,6 +97,8 @@ void AxiMaster::drive(AxiRequestPins& pins) {
     if (head->write) {
       aw_valid_ = true;
       for (int beat = 0; beat <= head->len; ++beat) w_beats_.push_back({head, beat});
+      if (pair_address && pending_.size() > 1 && !pending_[1]->write && in_flight_ + 1 < max_outstanding)
+        ar_valid_ = true;
     } else {
       ar_valid_ = true;
     }
@@ -112,23 +114,23 @@ void AxiMaster::drive(AxiRequestPins& pins) {
 
   pins.aw_valid = aw_valid_;
   pins.ar_valid = ar_valid_;
-  if (aw_valid_ || ar_valid_) {
+  if (aw_valid_) {
     const OpPtr& head = pending_.front();
-    if (aw_valid_) {
-      pins.aw_id = head->id;
-      pins.aw_addr = head->addr;
-      pins.aw_len = head->len;
-      pins.aw_size = head->size;
-      pins.aw_burst = head->burst;
-      pins.aw_user = head->user;
-    } else {
-      pins.ar_id = head->id;
-      pins.ar_addr = head->addr;
-      pins.ar_len = head->len;
-      pins.ar_size = head->size;
-      pins.ar_burst = head->burst;
-      pins.ar_user = head->user;
-    }
+    pins.aw_id = head->id;
+    pins.aw_addr = head->addr;
+    pins.aw_len = head->len;
+    pins.aw_size = head->size;
+    pins.aw_burst = head->burst;
+    pins.aw_user = head->user;
+  }
+  if (ar_valid_) {
+    const OpPtr& head = pending_[aw_valid_ ? 1 : 0];
+    pins.ar_id = head->id;
+    pins.ar_addr = head->addr;
+    pins.ar_len = head->len;
+    pins.ar_size = head->size;
+    pins.ar_burst = head->burst;
+    pins.ar_user = head->user;
   }
   pins.w_valid = w_valid_;
   if (w_valid_) {
@@ -143,23 +145,33 @@ void AxiMaster::drive(AxiRequestPins& pins) {
 }
 
 void AxiMaster::observe(const AxiResponsePins& pins, uint64_t cycle) {
-  // address handshakes
-  if ((aw_valid_ && pins.aw_ready) || (ar_valid_ && pins.ar_ready)) {
-    OpPtr op = pending_.front();
-    pending_.pop_front();
+  // address handshakes, the AW first when both are in one cycle
+  const bool aw_taken = aw_valid_ && pins.aw_ready;
+  const bool ar_taken = ar_valid_ && pins.ar_ready;
+  auto accept = [&](size_t position) {
+    OpPtr op = pending_[position];
+    pending_.erase(pending_.begin() + static_cast<std::ptrdiff_t>(position));
     op->accepted = true;
     op->accept_cycle = cycle;
     op->order = order_++;
     ++in_flight_;
     if (op->write) {
       wait_b_[op->id].push_back(op);
-      aw_valid_ = false;
     } else {
       wait_r_[op->id].push_back(op);
-      ar_valid_ = false;
     }
     if (on_accept) on_accept(op);
+  };
+  if (aw_taken && ar_taken) {
+    accept(0);
+    accept(0);
+  } else if (aw_taken) {
+    accept(0);
+  } else if (ar_taken) {
+    accept(aw_valid_ ? 1 : 0);
   }
+  if (aw_taken) aw_valid_ = false;
+  if (ar_taken) ar_valid_ = false;
 
   // write data
   if (w_valid_ && pins.w_ready) {

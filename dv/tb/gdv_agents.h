@@ -137,6 +137,8 @@ class AxiMaster {
   double b_ready = 1.0;
   double r_ready = 1.0;
   bool w_leads_aw = true;
+  // a read right behind a write is presented with it, so both can be handshaken in one cycle
+  bool pair_address = false;
   size_t max_outstanding = 1024;
 
   std::function<void(const OpPtr&)> on_accept;

@@ -1020,6 +1020,10 @@ void Env::notify() {
 }
 
 void Env::agents_observe() {
+  // a window enable written in this cycle holds from the next one, where a lookup of a request accepted in this
+  // cycle starts, so the scoreboard takes the APB write first
+  ApbOpPtr done = firmware_apb->observe(apb_pready_, apb_prdata_, apb_pslverr_);
+  if (done) scoreboard.apb_done(*done);
   for (int h = 0; h < kHosts; ++h) {
     host[h]->observe(host_in_response_[h], cycle_);
     host_memory[h]->observe(host_out_request_[h], cycle_);
@@ -1028,8 +1032,6 @@ void Env::agents_observe() {
   if (mem_response_.r_valid && mem_request_.r_ready) ++mem_r_beats;
   fabric->observe(mem_request_, cycle_);
   firmware->observe(fw_response_, cycle_);
-  ApbOpPtr done = firmware_apb->observe(apb_pready_, apb_prdata_, apb_pslverr_);
-  if (done) scoreboard.apb_done(*done);
   drain_apb->observe(drain_apb_pready_, drain_apb_prdata_, drain_apb_pslverr_);
   fabric->observe_log(log_request_, cycle_);
   power_controller.observe(drain_done_, drain_ok_, cycle_);
