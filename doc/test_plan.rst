@@ -22,7 +22,8 @@ Testbench
      - AXI master on ``hin_*``. Issues AW and AR in program order at up to one per cycle, so the stream order is the
        program order. W beats may run ahead of their AW and follow each other with no gap. BREADY, RREADY and the
        gaps between requests are random with probabilities set by the test. BAR 0 register accesses use the lane of
-       AxADDR[4:2].
+       AxADDR[4:2]. A test can have a read presented together with the write ahead of it, so that both can be
+       handshaken in one cycle with the AW first in the stream.
    * - Host memory (one per host)
      - AXI slave on ``hout_*``. Random AWREADY, WREADY and ARREADY, B and R after a short random delay, optional
        error responses. Every completed write is logged with its bytes and compared with the records and MSI-X
@@ -378,6 +379,41 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
        the upper half of the windows, 8,000 requests on eight random IDs. Every read must return its own data, so
        R order per ID is checked: memory contents as never written, the register values, and for FLUSH_SYNC the
        group's next sequence with success.
+   * - link_lookup_write
+     - Host 1 issues four single-beat writes to its plain window 4 with every W beat withheld, which fills its W
+       queue, and then a persistent write of group 1 whose AW handshake is in cycle t, so that its lookup waits. The
+       link falls in t+4, the host sends all the W beats from t+6 and the link rises in t+16. Every write gets
+       SLVERR and the persistent one never reaches memory. After the rise GRP_ERR[1] reads 1, and after the new
+       driver writes 1 to it, FLUSH_SYNC[1] returns status 2 with the next sequence. The same follows with three
+       writes ahead, so that the lookup ends before the fall.
+   * - link_lookup_sync
+     - Host 2 reads FLUSH_SYNC[2] of an idle group with the AR handshake in cycle t, and the link falls in t+1, t+2,
+       t+3 and t+4 in turn, for 12 cycles each. The read gets SLVERR with zero data unless it was answered before the
+       fall, and after each rise GRP_SEQ[2] shows both the assigned and the completed number one higher than before.
+       A FLUSH_REQ accepted before a fall, with its W beat sent after it, then gets SLVERR and leaves GRP_SEQ[2]
+       unchanged.
+   * - link_lookup_refused
+     - Host 3 fills its W queue as in link_lookup_write, then a write and a read that miss every window are accepted
+       before the fall in t+4 and held in their lookup until the W beats follow in t+6. Both get SLVERR, and after
+       the rise in t+16 FAULT_COUNT reads 0 and FAULT_CNT is unchanged.
+   * - link_fall_handshake
+     - Host 0 presents a persistent write of group 3 in the fall cycle, and in a second link-down four cycles after
+       the fall, each followed by FLUSH_SYNC[3] and a read that misses every window, all handshaken before the rise.
+       In a third link-down the write is handshaken in the rise cycle. Every request gets SLVERR, no write reaches
+       memory, GRP_ERR[3] stays 0, GRP_SEQ[3] is unchanged, no fault record is queued or counted, and the next
+       FLUSH_SYNC[3] returns the next sequence with success.
+   * - window_wait_reprogram
+     - Host 2 fills its W queue with five single-beat writes to window 4, the fifth waiting in its lookup, and a
+       write to window 0 at offset 0x8d580 is accepted behind them. Firmware writes WIN_CLR_EN, sees WIN_BUSY bit 0
+       clear, writes a WIN_XLAT of a new region and WIN_SET_EN before the host sends the W beats. The write to window
+       0 gets SLVERR with a fault record of cause 1 and lands in neither region, while the five writes complete with
+       OKAY. A read in its place, with the window moved once more, gets SLVERR beats with zero data and the same kind
+       of record.
+   * - window_pair_enable
+     - Window 0 of host 3 is disabled, and a WIN_SET_EN has its access cycle at t-2 to t+3, where t is the cycle of
+       an AW to window 1 and an AR to window 0 handshaken together, and then of a lone AR to window 0. The enable
+       holds from the cycle after the access, so the read hits only with the access at t or before. A read that
+       misses gets SLVERR with a fault record of cause 1, and the write to window 1 always completes with OKAY.
 
 .. list-table:: Random tests
    :header-rows: 1

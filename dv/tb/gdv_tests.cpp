@@ -1612,8 +1612,9 @@ const std::vector<TestEntry>& all_tests() {
         {"perf_unaligned", test_perf_unaligned},
         {"perf_reads", test_perf_reads},
     };
-    for (const std::vector<TestEntry>* more : {&register_tests(), &limit_tests(), &directed_tests(), &drain_tests(),
-                                               &mirror_system_tests(), &mirror_tests(), &mirror_cover_tests()})
+    for (const std::vector<TestEntry>* more :
+         {&register_tests(), &limit_tests(), &directed_tests(), &lookup_tests(), &drain_tests(), &mirror_system_tests(),
+          &mirror_tests(), &mirror_cover_tests()})
       list.insert(list.end(), more->begin(), more->end());
     return list;
   }();

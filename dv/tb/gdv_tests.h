@@ -28,6 +28,7 @@ const std::vector<TestEntry>& all_tests();
 const std::vector<TestEntry>& register_tests();
 const std::vector<TestEntry>& limit_tests();
 const std::vector<TestEntry>& directed_tests();
+const std::vector<TestEntry>& lookup_tests();
 const std::vector<TestEntry>& drain_tests();
 const std::vector<TestEntry>& mirror_system_tests();
 const std::vector<TestEntry>& mirror_tests();
