@@ -134,6 +134,7 @@ std::string test_link_lookup_write(TestRun& run) {
   map_windows(env, host, kPlainWindow + 1);
   if (!env.error().empty()) return env.error();
 
+  env.scoreboard.persistent_errors_expected = true;
   for (const int blockers : {kBlockers, kBlockers - 1}) {
     const std::string result = lost_write_round(env, run, host, blockers, 0x1000 * uint64_t(blockers));
     if (!result.empty()) return result;
@@ -452,7 +453,7 @@ std::string test_window_pair_enable(TestRun& run) {
       OpPtr write;
       OpPtr read;
       const uint64_t page = 0x1000 * uint64_t(delay + 4) + (paired ? 0x10000 : 0);
-      for (uint64_t cycle = env.cycle(); cycle <= handshake; ++cycle) {
+      for (uint64_t cycle = env.cycle(); cycle <= std::max(handshake, apb_issue); ++cycle) {
         if (!step_to(env, cycle)) return env.error();
         if (cycle == apb_issue) enable = env.apb(host_apb(host, reg::kApbWinSetEn), true, 1);
         if (cycle == handshake) {
