@@ -169,7 +169,7 @@ void ReferenceModel::link_fall(int host, uint64_t cycle) {
     if (marked) hosts_[other].obligations[kVectorDoorbell].definite = false;
   }
 
-  // A refused access accepted before the fall may still wait in its lookup, and then it pushes no record and is
+  // a refused access accepted before the fall may still wait in its lookup, and then it pushes no record and is
   // not counted. Without an answer there is no proof that its lookup ended first.
   for (auto& entry : requests_) {
     Request& pending = entry.second;
@@ -259,7 +259,7 @@ void ReferenceModel::lookup_candidates(Request& request) {
   request.candidates.clear();
   const uint64_t first = request.ev.cycle;
 
-  // The enable of cycle c is the table after the APB writes of cycles up to c - 1. A window must be enabled in
+  // the enable of cycle c is the table after the APB writes of cycles up to c - 1. A window must be enabled in
   // every cycle from first + 1 to the end of the lookup, so its enables are ANDed over those tables.
   const uint64_t known = std::max(first, std::min(now_, request.lookup_end - 1));
   WinTable table = windows_at(request.host, known);

@@ -77,7 +77,7 @@ void watch_memory(Env& env, std::vector<MemoryWatch>& watches) {
   };
 }
 
-// A persistent write accepted before the fall, still in its lookup behind a full W queue (or through it, with one
+// a persistent write accepted before the fall, still in its lookup behind a full W queue (or through it, with one
 // blocker fewer), is dropped at the fall. It must set GRP_ERR and its epoch's error bit, so the new driver's first
 // flush reports error even after it clears GRP_ERR.
 std::string lost_write_round(Env& env, TestRun& run, int host, int blockers, uint64_t page) {
@@ -197,7 +197,7 @@ std::string test_link_lookup_sync(TestRun& run) {
   run.figures.push_back("FLUSH_SYNC answers for falls 1 to 4 cycles after the handshake (S SLVERR, R data): " +
                         pattern);
 
-  // FLUSH_REQ accepted before the fall with its W beat after it: dropped like a write, no sequence number
+  // FLUSH_REQ with its W beat after the fall
   const uint32_t before = env.reg_read_wait(host, group_register(group, reg::kGroupSeq));
   env.host[host]->w_gap = 1.0;
   OpPtr request = env.reg_write(host, reg::kFlushReq, (uint32_t(group) << 16) | 0x77, 0x38);
@@ -220,7 +220,7 @@ std::string test_link_lookup_sync(TestRun& run) {
   return finish(env);
 }
 
-// A refused write and a refused read accepted before the fall, held in their lookup behind a full W queue until
+// a refused write and a refused read accepted before the fall, held in their lookup behind a full W queue until
 // after it. They push no fault record and FAULT_CNT does not count them.
 std::string test_link_lookup_refused(TestRun& run) {
   Env env(run.seed, run.argc, run.argv);
@@ -263,7 +263,7 @@ std::string test_link_lookup_refused(TestRun& run) {
   return finish(env);
 }
 
-// Requests handshaken in the fall cycle, during the link-down and in the rise cycle are answered SLVERR with no side
+// requests handshaken in the fall cycle, during the link-down and in the rise cycle are answered SLVERR with no side
 // effect: a FLUSH_SYNC takes no sequence number, a persistent write sets no GRP_ERR and never reaches memory, and a
 // refused access pushes no fault record and is not counted.
 std::string test_link_fall_handshake(TestRun& run) {
@@ -363,7 +363,7 @@ std::string expect_miss_record(Env& env, int host, const OpPtr& op, const std::s
   return {};
 }
 
-// A request to window 0 waits in the accept stage behind a fifth write held by the full W queue. Firmware moves
+// a request to window 0 waits in the accept stage behind a fifth write held by the full W queue. Firmware moves
 // window 0 from region X0 to X1 with the reprogramming sequence meanwhile. The window was disabled while the request
 // waited, so the request is a miss and nothing lands in either region.
 std::string test_window_wait_reprogram(TestRun& run) {
