@@ -26,6 +26,10 @@ module gdv_flush
   localparam int unsigned GRP_REG_W = HREG_GRP_REG_W;
   localparam int unsigned LANE_W = BLOCK_LSB - BEAT_LSB;
 
+  // a host's marked clears sit in its stream entries, the stream output, stage 2 of the ordering
+  // point or the op register here
+  localparam int unsigned MARK_DEPTH = gdv_ingress_pkg::STREAM_DEPTH + 3;
+
   function automatic logic [LANE_W-1:0] sync_lane(input int unsigned group);
     return LANE_W'((HREG_FLUSH_SYNC + REG_OFFSET_W'(group << REG_WORD_LSB)) >> REG_WORD_LSB);
   endfunction
@@ -41,6 +45,7 @@ module gdv_flush
   // per ring
   logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                  ring_insert;
   logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                  ring_clear;
+  logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                  ring_clear_err;
   logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                  ring_sync_ready;
   logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                  ring_sync_grant;
   logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                  ring_head_err;
@@ -137,6 +142,23 @@ module gdv_flush
     end
   end
 
+  // errors since each marked clear's w beat. The mark and the error set both come one cycle after
+  // their handshakes at the ports, so they line up with no delay here.
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_mark
+    gdv_flush_mark #(
+        .DEPTH(MARK_DEPTH)
+    ) u_mark (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .link_up   (host_link_up[h]),
+        .mark      (ingress_flush_clear_mark[h]),
+        .mark_group(ingress_flush_clear_group[h]),
+        .err_set   (tracker_flush_grp_err_set[h]),
+        .take      (ring_clear[h]),
+        .take_err  (ring_clear_err[h])
+    );
+  end
+
   // rings and batches
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
@@ -151,6 +173,7 @@ module gdv_flush
           .insert_rd_slot  (op_q.rd_slot),
           .insert_stale    (op_stale),
           .clear_valid     (ring_clear[h][g]),
+          .clear_err       (ring_clear_err[h][g]),
           .epoch_busy      (tracker_flush_epoch_busy[h][g]),
           .epoch_err       (tracker_flush_epoch_err[h][g]),
           .grp_err_set     (tracker_flush_grp_err_set[h][g]),
@@ -344,8 +367,5 @@ module gdv_flush
   assign flush_route_rsp          = rsp_q;
   assign flush_outbound_rec_valid = rec_valid_q;
   assign flush_outbound_rec       = rec_q;
-
-  logic unused_clear_mark;
-  assign unused_clear_mark = ^{ingress_flush_clear_mark, ingress_flush_clear_group};
 
 endmodule

@@ -11,6 +11,7 @@ module gdv_flush_ring
     input  logic [  RD_SLOT_W-1:0] insert_rd_slot,
     input  logic                   insert_stale,
     input  logic                   clear_valid,
+    input  logic                   clear_err,
     input  logic [ NUM_EPOCHS-1:0] epoch_busy,
     input  logic [ NUM_EPOCHS-1:0] epoch_err,
     input  logic                   grp_err_set,
@@ -203,17 +204,18 @@ module gdv_flush_ring
     clear_seq_en      = 1'b0;
     err_after_clear_d = err_after_applied;
 
+    // a clear starts from the errors since its own w beat
     if (clear_valid) begin
       if (ring_empty) begin
-        grp_err_d       = 1'b0;
+        grp_err_d       = clear_err;
         clear_pending_d = 1'b0;
       end else if (!pending_applied) begin
         clear_pending_d   = 1'b1;
         clear_seq_d       = clear_seq_new;
         clear_seq_en      = 1'b1;
-        err_after_clear_d = 1'b0;
+        err_after_clear_d = clear_err;
       end else if (clear_seq_q == clear_seq_new) begin
-        err_after_clear_d = 1'b0;
+        err_after_clear_d = clear_err;
       end
     end
 

@@ -10,6 +10,10 @@ module gdv_flush_chk
     input flush_op_t                                   tracker_flush_op,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0] tracker_flush_grp_err_set,
+    input logic        [NUM_HOSTS-1:0]                 ingress_flush_clear_mark,
+    input logic        [NUM_HOSTS-1:0][GROUP_W-1:0]    ingress_flush_clear_group,
+    input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0] ring_clear,
+    input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0] ring_empty,
     input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0] flush_tracker_epoch_free,
     input logic        [NUM_HOSTS-1:0]                 flush_route_rsp_valid,
     input grp_state_t  [NUM_HOSTS-1:0][NUM_GROUPS-1:0] flush_regs_grp_state,
@@ -100,6 +104,102 @@ module gdv_flush_chk
 
       // nothing joins a batch that holds the ring head
       assert property (@(posedge clk) disable iff (!rst_n) batch_join[h][g] |-> !batch_stall[h][g]);
+    end
+  end
+
+  // marked clears of each host in mark order, with an error seen since the mark, and one spare
+  // entry so that an overrun shows
+  localparam int unsigned MARK_DEPTH = gdv_ingress_pkg::STREAM_DEPTH + 3;
+  localparam int unsigned MARK_COUNT_W = $clog2(MARK_DEPTH + 2);
+
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    logic               err;
+  } mark_t;
+
+  mark_t [NUM_HOSTS-1:0][MARK_DEPTH:0]            marks_q;
+  logic  [NUM_HOSTS-1:0][MARK_COUNT_W-1:0]        marks_count_q;
+  logic  [NUM_HOSTS-1:0]                          mark_take;
+  logic  [NUM_HOSTS-1:0]                          mark_take_err;
+  logic  [NUM_HOSTS-1:0][NUM_GROUPS-1:0]          owed_q;
+  logic  [NUM_HOSTS-1:0][NUM_GROUPS-1:0]          recorded_q;
+  logic  [NUM_HOSTS-1:0][NUM_GROUPS-1:0]          survive_q;
+  logic  [NUM_HOSTS-1:0][NUM_GROUPS-1:0]          survive_apply;
+  logic  [NUM_HOSTS-1:0][NUM_GROUPS-1:0]          survive_apply_q;
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_mark
+    assign mark_take[h]     = (ring_clear[h] != '0) && (marks_count_q[h] != '0);
+    assign mark_take_err[h] = mark_take[h] && marks_q[h][0].err;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        marks_q[h]       <= '0;
+        marks_count_q[h] <= '0;
+      end else if (!host_link_up[h]) begin
+        marks_count_q[h] <= '0;
+      end else begin
+        mark_t [MARK_DEPTH:0]    marks;
+        logic [MARK_COUNT_W-1:0] count;
+        marks = marks_q[h];
+        count = marks_count_q[h];
+        if (mark_take[h]) begin
+          for (int i = 0; i < MARK_DEPTH; i++) begin
+            marks[i] = marks[i+1];
+          end
+          count = count - 1'b1;
+        end
+        if (ingress_flush_clear_mark[h] && (count <= MARK_COUNT_W'(MARK_DEPTH))) begin
+          marks[count] = '{group: ingress_flush_clear_group[h], err: 1'b0};
+          count        = count + 1'b1;
+        end
+        for (int i = 0; i <= MARK_DEPTH; i++) begin
+          if ((MARK_COUNT_W'(i) < count) && tracker_flush_grp_err_set[h][marks[i].group]) begin
+            marks[i].err = 1'b1;
+          end
+        end
+        marks_q[h]       <= marks;
+        marks_count_q[h] <= count;
+      end
+    end
+
+    // no more clears in flight than the stream and the pipeline behind it can hold
+    mark_bound: assert property (@(posedge clk) disable iff (!rst_n)
+      marks_count_q[h] <= MARK_COUNT_W'(MARK_DEPTH));
+
+    // clears are recorded in mark order
+    mark_order: assert property (@(posedge clk) disable iff (!rst_n)
+      mark_take[h] |-> ring_clear[h][marks_q[h][0].group]);
+
+    for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+      // owed: an error arrived at or after the w beat of the last clear recorded
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          owed_q[h][g]          <= 1'b0;
+          recorded_q[h][g]      <= 1'b0;
+          survive_q[h][g]       <= 1'b0;
+          survive_apply_q[h][g] <= 1'b0;
+        end else begin
+          if (ring_clear[h][g]) begin
+            owed_q[h][g]     <= mark_take_err[h] || tracker_flush_grp_err_set[h][g];
+            recorded_q[h][g] <= 1'b1;
+            survive_q[h][g]  <= mark_take_err[h];
+          end else if (tracker_flush_grp_err_set[h][g] && recorded_q[h][g]) begin
+            owed_q[h][g] <= 1'b1;
+          end
+          survive_apply_q[h][g] <= survive_apply[h][g];
+        end
+      end
+
+      // An applied clear was recorded no later than the last one, so it was marked no later
+      // either, and an error owed to the last clear is owed to it too.
+      clear_keeps_later_error: assert property (@(posedge clk) disable iff (!rst_n)
+        $fell(flush_regs_grp_state[h][g].err) |-> !owed_q[h][g]);
+
+      assign survive_apply[h][g] = (ring_clear[h][g] && mark_take_err[h] && ring_empty[h][g])
+                                || (survive_q[h][g] && gdv_flush.g_host[h].g_group[g].u_ring.clear_apply);
+
+      clear_survives: cover property (@(posedge clk) disable iff (!rst_n)
+        survive_apply_q[h][g] && flush_regs_grp_state[h][g].err);
     end
   end
 

@@ -6,7 +6,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang -DGDV_SMALL -DFORMAL -I . rtl/gdv_pkg.sv rtl/gdv_rr_arb.sv -F rtl/flush.f gdv_flush_prop.sv gdv_flush_fv.sv --top gdv_flush_fv
+read_slang -DGDV_SMALL -DFORMAL -I . rtl/gdv_pkg.sv rtl/gdv_ingress_pkg.sv rtl/gdv_rr_arb.sv -F rtl/flush.f gdv_flush_prop.sv gdv_flush_fv.sv --top gdv_flush_fv
 prep -top gdv_flush_fv
 chformal -assert -remove c:*record_covers_run c:*run_room c:*head_progress
 

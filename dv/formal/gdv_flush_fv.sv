@@ -17,6 +17,8 @@ module gdv_flush_fv
     input logic    [  NUM_HOSTS-1:0][NUM_GROUPS-1:0][NUM_EPOCHS-1:0] tracker_flush_epoch_busy,
     input logic    [  NUM_HOSTS-1:0][NUM_GROUPS-1:0][NUM_EPOCHS-1:0] tracker_flush_epoch_err,
     input logic    [  NUM_HOSTS-1:0][NUM_GROUPS-1:0]                 tracker_flush_grp_err_set,
+    input logic    [  NUM_HOSTS-1:0]                                 ingress_flush_clear_mark,
+    input logic    [  NUM_HOSTS-1:0][   GROUP_W-1:0]                 ingress_flush_clear_group,
     input logic    [  NUM_HOSTS-1:0]                                 outbound_flush_rec_ready
 );
 
@@ -46,6 +48,8 @@ module gdv_flush_fv
       .tracker_flush_epoch_busy (tracker_flush_epoch_busy),
       .tracker_flush_epoch_err  (tracker_flush_epoch_err),
       .tracker_flush_grp_err_set(tracker_flush_grp_err_set),
+      .ingress_flush_clear_mark (ingress_flush_clear_mark),
+      .ingress_flush_clear_group(ingress_flush_clear_group),
       .flush_tracker_epoch_free (),
       .flush_route_rsp_valid    (),
       .flush_route_rsp          (),

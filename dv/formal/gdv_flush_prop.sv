@@ -13,6 +13,8 @@ module gdv_flush_prop
     input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0][NUM_EPOCHS-1:0] tracker_flush_epoch_busy,
     input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0][NUM_EPOCHS-1:0] tracker_flush_epoch_err,
     input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                 tracker_flush_grp_err_set,
+    input logic        [NUM_HOSTS-1:0]                                 ingress_flush_clear_mark,
+    input logic        [NUM_HOSTS-1:0][   GROUP_W-1:0]                 ingress_flush_clear_group,
     input logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                 flush_tracker_epoch_free,
     input logic        [NUM_HOSTS-1:0]                                 flush_route_rsp_valid,
     input reg_rsp_t    [NUM_HOSTS-1:0]                                 flush_route_rsp,
@@ -33,6 +35,8 @@ module gdv_flush_prop
   localparam int unsigned LANE_W = BLOCK_LSB - BEAT_LSB;
   localparam int unsigned WAIT_W = $clog2(PROGRESS_BOUND + 1);
   localparam int unsigned GRP_REG_W = 5;
+  localparam int unsigned MARK_DEPTH = gdv_ingress_pkg::STREAM_DEPTH + 3;
+  localparam int unsigned MARK_W = $clog2(MARK_DEPTH + 1);
 
   typedef struct packed {
     logic [FLUSH_SEQ_W-1:0] seq;
@@ -99,6 +103,9 @@ module gdv_flush_prop
       !tracker_flush_op_valid || (tracker_flush_op.op inside {SEG_FLUSH, SEG_SYNC, SEG_GRP_WRITE}))
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_shadow_host
+    logic     [NUM_GROUPS-1:0][      MARK_W:0] mark_count_d;
+    logic     [    MARK_W+1:0]                 marks_in_flight;
+    logic     [    MARK_W+1:0]                 marks_held;
     logic     [NUM_GROUPS-1:0]                 sync_expect;
     logic                                      rsp_expect_q;
     reg_rsp_t                                  rsp_expect_q_data;
@@ -304,6 +311,62 @@ module gdv_flush_prop
         end
       end
 
+      // marked clears of the group, oldest first, each with an error seen since its mark
+      logic          [ MARK_DEPTH-1:0] mark_err_q;
+      logic          [     MARK_W-1:0] mark_count_q;
+      logic          [ MARK_DEPTH-1:0] mark_err_d;
+      logic                            mark_arrive;
+      logic                            mark_leave;
+      logic                            clear_mark_err;
+      logic                            clear_present;
+
+      assign mark_arrive = ingress_flush_clear_mark[h] && (ingress_flush_clear_group[h] == GROUP_W'(g));
+      assign mark_leave = clear_request && (mark_count_q != '0);
+      assign clear_mark_err = mark_leave && mark_err_q[0];
+
+      always_comb begin
+        mark_err_d         = mark_err_q;
+        mark_count_d[g]    = (MARK_W + 1)'(mark_count_q);
+        if (mark_leave) begin
+          mark_err_d      = mark_err_d >> 1;
+          mark_count_d[g] = mark_count_d[g] - 1'b1;
+        end
+        if (mark_arrive) begin
+          mark_count_d[g] = mark_count_d[g] + 1'b1;
+        end
+        if (tracker_flush_grp_err_set[h][g]) begin
+          mark_err_d = MARK_DEPTH'((1 << mark_count_d[g]) - 1);
+        end
+        if (!host_link_up[h]) begin
+          mark_err_d      = '0;
+          mark_count_d[g] = '0;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mark_err_q   <= '0;
+          mark_count_q <= '0;
+        end else begin
+          mark_err_q   <= mark_err_d;
+          mark_count_q <= MARK_W'(mark_count_d[g]);
+        end
+      end
+
+      // a clear leaves stage 2 only after its mark, and stale while the link is down
+      assign clear_present = tracker_flush_op_valid && (tracker_flush_op.op == SEG_GRP_WRITE)
+                          && (tracker_flush_op.host == HOST_W'(h)) && (tracker_flush_op.group == GROUP_W'(g))
+                          && !tracker_flush_op.stale
+                          && (tracker_flush_op.reg_offset[GRP_REG_W-1:0] == HREG_GRP_ERR[GRP_REG_W-1:0])
+                          && tracker_flush_op.reg_wdata[0];
+
+      `GDV_ASSUME(clear_after_mark, !clear_present || (mark_count_d[g] != '0))
+
+      `GDV_PROVE(inv_mark_state,
+                 (g_mark[h].u_mark.count_q[g] == mark_count_q)
+                 && (mark_err_q == MARK_DEPTH'((1 << g_mark[h].u_mark.hit_q[g]) - 1))
+                 && (g_mark[h].u_mark.hit_q[g] <= mark_count_q))
+
       // group error: a clear waits for the first flush requested after it, and a later clear while one is
       // pending counts only if no flush came between the two
       assign clear_request = op_seen_valid_q && (op_seen_q.op == SEG_GRP_WRITE) && (op_seen_q.host == HOST_W'(h))
@@ -322,14 +385,14 @@ module gdv_flush_prop
         clear_seq_d     = clear_seq_q;
         if (clear_request) begin
           if (count_q == '0) begin
-            grp_err_d       = 1'b0;
+            grp_err_d       = clear_mark_err;
             clear_pending_d = 1'b0;
           end else if (!clear_pending_d) begin
             clear_pending_d = 1'b1;
-            err_after_d     = 1'b0;
+            err_after_d     = clear_mark_err;
             clear_seq_d     = seq_next_q + 1'b1;
           end else if (clear_seq_q == seq_next_q + 1'b1) begin
-            err_after_d = 1'b0;
+            err_after_d = clear_mark_err;
           end
         end
         if (tracker_flush_grp_err_set[h][g]) begin
@@ -495,6 +558,19 @@ module gdv_flush_prop
                    && (g_host[h].g_group[g].u_ring.stale_q[e] == flush.stale)))
       end
     end
+
+    // marked clears of the host fit the stream and the pipeline behind it
+    always_comb begin
+      marks_in_flight = '0;
+      marks_held      = '0;
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        marks_in_flight = marks_in_flight + (MARK_W + 2)'(mark_count_d[g]);
+        marks_held      = marks_held + (MARK_W + 2)'(g_mark[h].u_mark.count_q[g]);
+      end
+    end
+
+    `GDV_ASSUME(mark_room, marks_in_flight <= (MARK_W + 2)'(MARK_DEPTH))
+    `GDV_PROVE(mark_bound, marks_held <= (MARK_W + 2)'(MARK_DEPTH))
 
     // flush_sync answers
     always_ff @(posedge clk or negedge rst_n) begin

@@ -20,7 +20,14 @@ module tb_gdv_flush;
     int         host;
     int         group;
     flush_op_t  op;
+    int         id;
+    bit         marked;
   } item_t;
+
+  typedef struct {
+    int group;
+    bit err;
+  } mark_t;
 
   typedef enum int {
     PICK_OLDEST,
@@ -113,6 +120,8 @@ module tb_gdv_flush;
   logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0][NUM_EPOCHS-1:0] tracker_flush_epoch_busy;
   logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0][NUM_EPOCHS-1:0] tracker_flush_epoch_err;
   logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                 tracker_flush_grp_err_set;
+  logic        [NUM_HOSTS-1:0]                                 ingress_flush_clear_mark;
+  logic        [NUM_HOSTS-1:0][   GROUP_W-1:0]                 ingress_flush_clear_group;
   logic        [NUM_HOSTS-1:0][NUM_GROUPS-1:0]                 flush_tracker_epoch_free;
   logic        [NUM_HOSTS-1:0]                                 flush_route_rsp_valid;
   reg_rsp_t    [NUM_HOSTS-1:0]                                 flush_route_rsp;
@@ -133,6 +142,8 @@ module tb_gdv_flush;
       .tracker_flush_epoch_busy (tracker_flush_epoch_busy),
       .tracker_flush_epoch_err  (tracker_flush_epoch_err),
       .tracker_flush_grp_err_set(tracker_flush_grp_err_set),
+      .ingress_flush_clear_mark (ingress_flush_clear_mark),
+      .ingress_flush_clear_group(ingress_flush_clear_group),
       .flush_tracker_epoch_free (flush_tracker_epoch_free),
       .flush_route_rsp_valid    (flush_route_rsp_valid),
       .flush_route_rsp          (flush_route_rsp),
@@ -161,6 +172,14 @@ module tb_gdv_flush;
   int ready_percent[NUM_HOSTS];
   bit random_traffic;
   int random_items;
+  int item_count;
+
+  // clear marks of the ingress stand-in, waiting and then in flight until recorded
+  localparam int unsigned MARK_DEPTH = gdv_ingress_pkg::STREAM_DEPTH + 3;
+  int mark_wait[NUM_HOSTS][$];
+  mark_t mark_flight[NUM_HOSTS][$];
+  bit clear_err_now;
+  bit clear_err_d1;
 
   // tracker stand-in
   int trk_count[NUM_HOSTS][NUM_GROUPS][NUM_EPOCHS];
@@ -235,13 +254,20 @@ module tb_gdv_flush;
     return $urandom_range(99) < percent;
   endfunction
 
+  function automatic bit is_clear(input flush_op_t op);
+    return (op.op == SEG_GRP_WRITE) && (op.reg_offset[GRP_REG_W-1:0] == HREG_GRP_ERR[GRP_REG_W-1:0])
+        && op.reg_wdata[0];
+  endfunction
+
   // stimulus helpers
   task automatic push_write(input int h, input int g);
     item_t item;
-    item.kind  = ITEM_WRITE;
-    item.host  = h;
-    item.group = g;
-    item.op    = '0;
+    item.kind   = ITEM_WRITE;
+    item.host   = h;
+    item.group  = g;
+    item.op     = '0;
+    item.id     = item_count++;
+    item.marked = 1'b0;
     stream_q.push_back(item);
   endtask
 
@@ -261,6 +287,11 @@ module tb_gdv_flush;
     item.op.reg_offset = offset;
     item.op.reg_wdata  = wdata;
     item.op.stale      = stale;
+    item.id            = item_count++;
+    item.marked        = is_clear(item.op) && !stale && link_ctrl[h];
+    if (item.marked) begin
+      mark_wait[h].push_back(item.id);
+    end
     stream_q.push_back(item);
   endtask
 
@@ -317,6 +348,54 @@ module tb_gdv_flush;
       outbound_flush_rec_ready[h] = chance(ready_percent[h]);
     end
 
+    // A clear is marked the cycle after its W beat is taken, which is when the script issues it,
+    // and stays in flight until the op register here takes it. A link-down drops every mark.
+    clear_err_now = 1'b0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (!link_ctrl[h]) begin
+        mark_wait[h].delete();
+        mark_flight[h].delete();
+      end
+    end
+    if (op_valid_d1 && is_clear(op_d1) && !op_d1.stale && link_ctrl[int'(op_d1.host)]) begin
+      int h;
+      h = int'(op_d1.host);
+      if (mark_flight[h].size() == 0) begin
+        fail($sformatf("clear of host %0d group %0d recorded without its mark", h, op_d1.group));
+      end else begin
+        mark_t front;
+        front = mark_flight[h].pop_front();
+        if (front.group != int'(op_d1.group)) begin
+          fail($sformatf("clear of host %0d group %0d recorded against the mark of group %0d", h,
+                         op_d1.group, front.group));
+        end
+        clear_err_now = front.err;
+      end
+    end
+    ingress_flush_clear_mark  = '0;
+    ingress_flush_clear_group = GROUP_W'($urandom);
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if ((mark_wait[h].size() > 0) && (mark_flight[h].size() < MARK_DEPTH)) begin
+        mark_t mark;
+        int    id;
+        id = mark_wait[h].pop_front();
+        mark.err = 1'b0;
+        mark.group = -1;
+        foreach (stream_q[i]) begin
+          if (stream_q[i].id == id) begin
+            mark.group = stream_q[i].group;
+          end
+        end
+        if (mark.group < 0) begin
+          fail($sformatf("mark of host %0d for a clear that left the stream", h));
+        end else begin
+          ingress_flush_clear_mark[h]  = 1'b1;
+          ingress_flush_clear_group[h] = GROUP_W'(mark.group);
+          mark_flight[h].push_back(mark);
+        end
+      end
+    end
+
     // Retires come first and take effect on busy and err from the next cycle. A write counted in this
     // cycle is not yet seen busy, so it can only retire from the next cycle on, as at the ordering point.
     set   = '0;
@@ -359,7 +438,8 @@ module tb_gdv_flush;
       item = stream_q[0];
       h    = item.host;
       g    = item.group;
-      if (trk_pending[h][g] < NUM_EPOCHS) begin
+      // a clear never reaches the flush unit ahead of its mark
+      if ((trk_pending[h][g] < NUM_EPOCHS) && !(item.marked && (item.id inside {mark_wait[h]}))) begin
         void'(stream_q.pop_front());
         if (item.kind == ITEM_WRITE) begin
           trk_count[h][g][trk_current[h][g]]++;
@@ -367,6 +447,10 @@ module tb_gdv_flush;
         end else begin
           tracker_flush_op_valid = 1'b1;
           tracker_flush_op       = item.op;
+          // stage 2 of the ordering point marks an op stale while the link is down
+          if (!link_ctrl[h] && is_clear(item.op)) begin
+            tracker_flush_op.stale = 1'b1;
+          end
           if (item.op.op inside {SEG_FLUSH, SEG_SYNC}) begin
             tracker_flush_op.epoch = EPOCH_W'(trk_current[h][g]);
             trk_current[h][g]      = (trk_current[h][g] + 1) % NUM_EPOCHS;
@@ -376,6 +460,15 @@ module tb_gdv_flush;
       end
     end
     tracker_flush_grp_err_set = set;
+
+    // an error reaches every clear marked so far, this cycle's mark included
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      foreach (mark_flight[h][i]) begin
+        if (set[h][mark_flight[h][i].group]) begin
+          mark_flight[h][i].err = 1'b1;
+        end
+      end
+    end
   endtask
 
   // contract model, one cycle behind the dut outputs
@@ -436,7 +529,7 @@ module tb_gdv_flush;
     end
   endtask
 
-  task automatic model_op(input flush_op_t op);
+  task automatic model_op(input flush_op_t op, input bit clear_err);
     int                     h;
     int                     g;
     bit                     stale;
@@ -473,14 +566,14 @@ module tb_gdv_flush;
     end else if ((reg_offset == HREG_GRP_ERR[GRP_REG_W-1:0]) && op.reg_wdata[0]) begin
       m_err_quiet[h][g] = 0;
       if (m_was_empty[h][g]) begin
-        m_grp_err[h][g]       = 1'b0;
+        m_grp_err[h][g]       = clear_err;
         m_clear_pending[h][g] = 1'b0;
       end else if (!m_clear_pending[h][g]) begin
         m_clear_pending[h][g]   = 1'b1;
         m_clear_seq[h][g]       = m_seq_next[h][g] + 1'b1;
-        m_err_after_clear[h][g] = 1'b0;
+        m_err_after_clear[h][g] = clear_err;
       end else if (m_clear_seq[h][g] == m_seq_next[h][g] + 1'b1) begin
-        m_err_after_clear[h][g] = 1'b0;
+        m_err_after_clear[h][g] = clear_err;
       end
     end
   endtask
@@ -731,7 +824,7 @@ module tb_gdv_flush;
 
     // the op the dut took in the previous cycle
     if (op_valid_d2) begin
-      model_op(op_d2);
+      model_op(op_d2, clear_err_d1);
     end
 
     // error sets and link of the previous cycle
@@ -868,8 +961,9 @@ module tb_gdv_flush;
     #1;
     observe();
 
-    op_valid_d2 = op_valid_d1;
-    op_d2       = op_d1;
+    op_valid_d2  = op_valid_d1;
+    op_d2        = op_d1;
+    clear_err_d1 = clear_err_now;
     op_valid_d1 = tracker_flush_op_valid;
     op_d1       = tracker_flush_op;
     busy_d1     = tracker_flush_epoch_busy;
@@ -899,6 +993,13 @@ module tb_gdv_flush;
     rst_n = 1'b0;
     stream_q.delete();
     retire_q.delete();
+    item_count = 0;
+    clear_err_now = 1'b0;
+    clear_err_d1 = 1'b0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      mark_wait[h].delete();
+      mark_flight[h].delete();
+    end
     random_traffic  = 1'b0;
     measure_latency = 1'b0;
     wait_left       = 0;
@@ -938,6 +1039,8 @@ module tb_gdv_flush;
     tracker_flush_op_valid    = 1'b0;
     tracker_flush_op          = '0;
     tracker_flush_grp_err_set = '0;
+    ingress_flush_clear_mark  = '0;
+    ingress_flush_clear_group = '0;
     tracker_flush_epoch_busy  = '0;
     tracker_flush_epoch_err   = '0;
     host_link_up              = '1;
@@ -1464,6 +1567,9 @@ module tb_gdv_flush;
         "flush_drop_after_recorded_clear",
         "flush_drop_then_clear",
         "flush_second_clear_ignored",
+        "flush_clear_waits_loss_after_mark",
+        "flush_clear_waits_loss_with_mark",
+        "flush_clear_waits_loss_before_mark",
         "backpressure",
         "latency",
         "sequence_wrap",
