@@ -378,6 +378,33 @@ failed. Tests named in ``dv/tests/known_issues.txt`` still run and are reported 
        the upper half of the windows, 8,000 requests on eight random IDs. Every read must return its own data, so
        R order per ID is checked: memory contents as never written, the register values, and for FLUSH_SYNC the
        group's next sequence with success.
+   * - fw_link_queued
+     - Host 1's outbound slave holds AWREADY and ARREADY low while firmware sends three writes and three reads to
+       its outbound window, the third of each with the ID of the first. The first AW and AR are presented, and 20
+       cycles later the link falls for 65 cycles. The slave lets go after the rise in two rounds and during the
+       link-down in two. The presented AW and AR complete with the host's OKAY and data, every queued access gets
+       SLVERR with zero data after the earlier response of its ID and is never issued, and OUT_MISS stays clear.
+   * - fw_link_lookup
+     - Hosts 0, 2 and 3 hold 8 firmware IDs of one direction open, their slaves answering after 400 cycles. Three
+       accesses with new IDs to host 1 then wait in the window lookup, and host 1's link falls 10 to 12 cycles later
+       for 60 cycles. Each of the 24 waiting accesses of eight rounds (writes and reads in turn) gets SLVERR and is
+       never issued on host 1's master, the held ones complete normally, and OUT_MISS stays clear.
+   * - clear_behind_reg_queue
+     - Host 0 sends a persistent write W1 of group 1, whose memory B is held and then fails, FLUSH_REQ, DB_SET to
+       host 1, four scratchpad reads and a GRP_ERR clear. W1's B is released 150 to 210 cycles after the clear's W
+       beat. Once the ports are idle, a FLUSH_SYNC of group 1 must return error, as must the flush ahead of the
+       clear. Eight rounds, each ending with a clear of the idle group.
+   * - clear_behind_fifth_flush
+     - As clear_behind_reg_queue, with four more FLUSH_REQs of group 1 in place of the DB_SET and the reads, so that
+       the clear waits behind the fifth flush. Every flush ahead of the clear and the FLUSH_SYNC report error. Four
+       rounds.
+   * - clear_behind_held_reads
+     - As clear_behind_reg_queue, with five reads of W1's lines in place of the DB_SET and the reads, so that the
+       clear waits behind a full held-read queue. The FLUSH_SYNC reports error. Four rounds.
+   * - clear_error_before_w
+     - W1 fails and its memory B arrives before a GRP_ERR clear that then waits behind a full register queue held
+       by a plain write, and the FLUSH_SYNC after it succeeds. Then W0 holds flush n while W1 of its epoch fails
+       between two clears of sequence n+1. Flush n reports error and the FLUSH_SYNC n+1 succeeds. Four rounds.
 
 .. list-table:: Random tests
    :header-rows: 1
@@ -844,6 +871,10 @@ Cover points
      - group_error, random_errors
    * - Error in an epoch after a GRP_ERR clear was recorded
      - group_error
+   * - Error after the W beat of a GRP_ERR clear that waits in the stream
+     - clear_behind_reg_queue, clear_behind_fifth_flush, clear_behind_held_reads, clear_error_before_w
+   * - Firmware access queued or in the lookup at a link fall
+     - fw_link_queued, fw_link_lookup
    * - Message of a masked vector left pending, sent at unmask (``pending_sent_on_unmask``)
      - msix_pending, msix_mask_late
    * - Coalesced batch, a flush joining an open batch of the same status (``batch_of_two``)

@@ -262,8 +262,10 @@ struct HostState {
   std::vector<std::pair<uint64_t, WinTable>> windows;
   std::array<std::vector<uint64_t>, kWindows> busy;
 
-  // outbound master, kind 0 record, 1 message, 2 firmware
+  // outbound master, kind 0 record, 1 message, 2 firmware, and the cycle of the last AW and AR handshake
   std::deque<std::pair<AddrEvent, int>> out_aw;
+  uint64_t out_aw_last = kNever;
+  uint64_t out_ar_last = kNever;
   std::deque<uint64_t> out_fw_w;
   std::deque<WideWEvent> out_early_w;
 };

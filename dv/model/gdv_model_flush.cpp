@@ -10,6 +10,15 @@ namespace {
 
 uint16_t flush_seq(uint64_t index) { return static_cast<uint16_t>(index + 1); }
 
+// An error whose memory B comes in the cycle of a clear's W handshake or later survives that clear, and one
+// whose B comes earlier is cleared. Either outcome is allowed for a B from kClearFreeBefore cycles before the W
+// handshake to kClearFreeAfter cycles after it.
+constexpr uint64_t kClearFreeBefore = 0;
+constexpr uint64_t kClearFreeAfter = 0;
+
+uint64_t cleared_below(uint64_t w_cycle) { return w_cycle > kClearFreeBefore ? w_cycle - kClearFreeBefore : 0; }
+uint64_t survives_from(uint64_t w_cycle) { return w_cycle + kClearFreeAfter; }
+
 }  // namespace
 
 void ReferenceModel::add_flush(Request& request, int group_index, uint16_t tag, bool sync, uint64_t cycle) {
@@ -153,7 +162,7 @@ uint64_t ReferenceModel::effective_clear_lo(int host, int group_index, size_t la
 }
 
 // the clear that counts is the latest one ahead of the flush in stream order, or an earlier one that made it be
-// ignored, recorded somewhere between its W beat and the first sighting of a later request past the ordering point
+// ignored, and its W beat divides the errors it clears from those it keeps
 std::set<uint8_t> ReferenceModel::flush_status(int host, int group_index, const Flush& flush, uint64_t by) const {
   const Group& group = hosts_[host].groups[group_index];
   if (flush.epoch_error) return {2};
@@ -174,7 +183,7 @@ std::set<uint8_t> ReferenceModel::flush_status(int host, int group_index, const 
   } else {
     const Clear& clear = group.clears[latest];
     const uint64_t may_lo = effective_clear_lo(host, group_index, latest);
-    uint64_t record_hi = std::min(clear_record_hi(host, clear), complete_hi);
+    uint64_t must_lo = clear.lo;
 
     // an earlier clear still surely pending when the latest was recorded keeps its own, earlier bit
     const uint64_t latest_hi = clear_record_hi(host, clear);
@@ -191,11 +200,11 @@ std::set<uint8_t> ReferenceModel::flush_status(int host, int group_index, const 
           if (placed != kNever && group.flushes[slot].ready > placed) pending = true;
         }
       }
-      if (pending) record_hi = std::min(record_hi, clear_record_hi(host, earlier));
+      if (pending) must_lo = std::min(must_lo, earlier.lo);
     }
     for (const ErrorEvent& error : group.errors) {
-      if (error.hi >= may_lo && error.lo <= complete_hi) may = true;
-      if (error.lo >= record_hi && error.hi < complete_lo) must = true;
+      if (error.hi >= cleared_below(may_lo) && error.lo <= complete_hi) may = true;
+      if (error.lo >= survives_from(must_lo) && error.hi < complete_lo) must = true;
     }
   }
   if (must) return {2};
@@ -214,9 +223,9 @@ std::set<uint32_t> ReferenceModel::grp_err_values(int host, int group_index, uin
     for (size_t index = 0; index < group.clears.size(); ++index) {
       const Clear& clear = group.clears[index];
       if (clear.lo > to) continue;
-      if (clear_record_hi(host, clear) >= error.lo) could_clear = true;
-      if (clear.lo > error.hi && clear_applied_by(host, group_index, clear, from) &&
-          effective_clear_lo(host, group_index, index) > error.hi) {
+      if (survives_from(clear.lo) > error.lo) could_clear = true;
+      if (cleared_below(clear.lo) > error.hi && clear_applied_by(host, group_index, clear, from) &&
+          cleared_below(effective_clear_lo(host, group_index, index)) > error.hi) {
         cleared = true;
       }
     }

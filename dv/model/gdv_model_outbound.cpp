@@ -14,6 +14,28 @@ std::string burst_name(const FwBurst& burst) {
          std::to_string(burst.ev.cycle);
 }
 
+// The first link fall whose rise comes after the firmware handshake. A burst accepted before that rise and not
+// presented on the host master by the fall is dropped. The events carry no VALID level, so a burst handshaken
+// after the fall counts as presented only if it is the first handshake of its channel since the fall.
+uint64_t drop_fall(const HostState& state, uint64_t accepted) {
+  for (const auto& span : state.down) {
+    if (span.second > accepted) return span.first;
+  }
+  return kNever;
+}
+
+bool forwarded_late(const HostState& state, const FwBurst& burst, uint64_t cycle, uint64_t last) {
+  const uint64_t fall = drop_fall(state, burst.ev.cycle);
+  return fall != kNever && cycle > fall && last != kNever && last > fall;
+}
+
+bool refused_at_accept(const HostState& state, uint64_t cycle) {
+  for (const auto& span : state.down) {
+    if (span.first <= cycle && cycle < span.second) return true;
+  }
+  return false;
+}
+
 }  // namespace
 
 // host master
@@ -25,6 +47,8 @@ void ReferenceModel::on_host_out_aw(const AddrEvent& ev) {
   const std::string context = "host " + std::to_string(ev.host) + " outbound AW id " + hex(ev.id) + " addr " +
                               hex(ev.addr);
   if (ev.cycle <= reset_release_) fail(ev.cycle, context + ": issued while the block is in reset");
+  const uint64_t last = state.out_aw_last;
+  state.out_aw_last = ev.cycle;
   if (ev.id == kRecordId || ev.id == kMessageId) {
     const uint64_t fall = state.down.empty() ? kNever : state.down.back().first;
     if (!state.link_up && ev.cycle > fall + 1) fail(ev.cycle, context + ": record or message while the link is down");
@@ -52,6 +76,10 @@ void ReferenceModel::on_host_out_aw(const AddrEvent& ev) {
       ev.burst != match->ev.burst) {
     fail(ev.cycle, burst_name(*match) + ": forwarded as addr " + hex(ev.addr) + " len " + std::to_string(ev.len) +
                        ", expected addr " + hex(match->host_addr));
+  }
+  if (forwarded_late(state, *match, ev.cycle, last)) {
+    fail(ev.cycle, burst_name(*match) + ": forwarded after host " + std::to_string(ev.host) +
+                       "'s link fell, although it was not presented by the fall");
   }
   for (const auto& entry : fw_) {
     const FwBurst& earlier = entry.second;
@@ -143,6 +171,9 @@ void ReferenceModel::on_host_out_b(const BEvent& ev) {
 void ReferenceModel::on_host_out_ar(const AddrEvent& ev) {
   advance(ev.cycle);
   if (ev.host < 0 || ev.host >= kHosts) return;
+  HostState& state = hosts_[ev.host];
+  const uint64_t last = state.out_ar_last;
+  state.out_ar_last = ev.cycle;
   const std::string context = "host " + std::to_string(ev.host) + " outbound AR id " + hex(ev.id) + " addr " +
                               hex(ev.addr);
   if (ev.id >= 0x100) {
@@ -155,6 +186,10 @@ void ReferenceModel::on_host_out_ar(const AddrEvent& ev) {
     if (ev.addr != burst.host_addr || ev.len != burst.ev.len || ev.size != burst.ev.size ||
         ev.burst != burst.ev.burst) {
       fail(ev.cycle, burst_name(burst) + ": forwarded as addr " + hex(ev.addr) + ", expected " + hex(burst.host_addr));
+    }
+    if (forwarded_late(state, burst, ev.cycle, last)) {
+      fail(ev.cycle, burst_name(burst) + ": forwarded after host " + std::to_string(ev.host) +
+                         "'s link fell, although it was not presented by the fall");
     }
     burst.forwarded = true;
     return;
@@ -218,7 +253,7 @@ void ReferenceModel::fw_request(const AddrEvent& ev, bool write) {
       out_miss_read_ = !write;
     }
     out_miss_ = true;
-  } else if (link_down_at(burst.host, ev.cycle)) {
+  } else if (refused_at_accept(hosts_[burst.host], ev.cycle)) {
     burst.refused = true;
     burst.resp = Resp::slverr;
   }

@@ -168,7 +168,12 @@ void Scoreboard::host_accept(int host, const OpPtr& op) {
   if (op->user == 0) {
     const uint32_t offset = op->addr & 0xFFF;
     if (op->write) {
-      register_write(host, offset, lane_word(op->data, offset), op->order);
+      const uint32_t value = lane_word(op->data, offset);
+      register_write(host, offset, value, op->order);
+      const uint32_t group_offset = offset - reg::kGroupBase;
+      if (offset >= reg::kGroupBase && group_offset < kGroups * reg::kGroupStride &&
+          group_offset % reg::kGroupStride == reg::kGroupErr && (value & 1))
+        groups_[host][group_offset / reg::kGroupStride].clears.push_back(op);
     } else {
       register_read(host, op);
     }
@@ -372,7 +377,17 @@ void Scoreboard::check_flush_success(int host, int group, const Flush& flush, co
            std::to_string(state.writes[position]) + " has no memory B yet");
       return;
     }
-    if (write.error && (!state.clear_seen || position >= previous_covered)) {
+    // an error whose memory B came after the host B of the last clear ahead of the flush also came after that
+    // clear's W beat, so the clear keeps it
+    bool kept = false;
+    if (write.error_b_cycle != 0) {
+      for (auto clear = state.clears.rbegin(); clear != state.clears.rend(); ++clear) {
+        if ((*clear)->order > flush.order) continue;
+        kept = (*clear)->done && write.error_b_cycle >= (*clear)->done_cycle;
+        break;
+      }
+    }
+    if (write.error && (!state.clear_seen || position >= previous_covered || kept)) {
       fail(host_name(host) + " group " + std::to_string(group) + ": " + how + " success for sequence " +
            sequence_name(flush.number) + " although its persistent write #" + std::to_string(state.writes[position]) +
            " got a memory error");
@@ -655,7 +670,10 @@ void Scoreboard::mem_b(const MemWrite& write) {
   HostWrite& entry = hosts_[host].writes[found->second.second];
   ++entry.segments_b;
   entry.last_b_cycle = write.b_cycle;
-  if (write.resp != Resp::okay) entry.error = true;
+  if (write.resp != Resp::okay) {
+    if (entry.error_b_cycle == 0) entry.error_b_cycle = write.b_cycle;
+    entry.error = true;
+  }
   segment_by_serial_.erase(found);
 }
 

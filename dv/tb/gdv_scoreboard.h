@@ -177,6 +177,8 @@ class Scoreboard {
     int segments_b = 0;
     bool error = false;
     uint64_t last_b_cycle = 0;
+    // first memory B with an error, 0 if none
+    uint64_t error_b_cycle = 0;
     std::vector<SegmentDone> done;
     OpPtr op;
     bool dropped = false;
@@ -216,6 +218,8 @@ class Scoreboard {
     uint32_t last_record_status = 0;
     std::map<uint64_t, uint32_t> statuses;
     bool clear_seen = false;
+    // GRP_ERR clears in stream order
+    std::vector<OpPtr> clears;
     uint64_t silent = 0;
     uint64_t old_record_addr = ~uint64_t{0};
     size_t snapshot_checked = 0;

@@ -1613,7 +1613,8 @@ const std::vector<TestEntry>& all_tests() {
         {"perf_reads", test_perf_reads},
     };
     for (const std::vector<TestEntry>* more : {&register_tests(), &limit_tests(), &directed_tests(), &drain_tests(),
-                                               &mirror_system_tests(), &mirror_tests(), &mirror_cover_tests()})
+                                               &mirror_system_tests(), &mirror_tests(), &mirror_cover_tests(),
+                                               &link_rule_tests()})
       list.insert(list.end(), more->begin(), more->end());
     return list;
   }();

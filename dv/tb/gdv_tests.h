@@ -32,5 +32,6 @@ const std::vector<TestEntry>& drain_tests();
 const std::vector<TestEntry>& mirror_system_tests();
 const std::vector<TestEntry>& mirror_tests();
 const std::vector<TestEntry>& mirror_cover_tests();
+const std::vector<TestEntry>& link_rule_tests();
 
 }  // namespace gdv
