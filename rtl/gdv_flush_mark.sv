@@ -18,6 +18,18 @@ module gdv_flush_mark
   // that saw an error are always the oldest ones. Two counts per group therefore hold all the bits.
   logic [NUM_GROUPS-1:0][COUNT_W-1:0] count_q;
   logic [NUM_GROUPS-1:0][COUNT_W-1:0] hit_q;
+  logic                               link_q;
+
+  // The drop follows the link a cycle late, so that host_link_up, already the start of the record
+  // register's path, takes one more load only. No clear is recorded and no mark arrives in the cycle
+  // after a fall, because ops still on their way then are stale, so nothing is lost.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_q <= 1'b0;
+    end else begin
+      link_q <= link_up;
+    end
+  end
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
     logic               arrive;
@@ -35,7 +47,7 @@ module gdv_flush_mark
       if (!rst_n) begin
         count_q[g] <= '0;
         hit_q[g]   <= '0;
-      end else if (!link_up) begin
+      end else if (!link_q) begin
         count_q[g] <= '0;
         hit_q[g]   <= '0;
       end else begin

@@ -102,6 +102,8 @@ module gdv_flush_prop
       op_kind,
       !tracker_flush_op_valid || (tracker_flush_op.op inside {SEG_FLUSH, SEG_SYNC, SEG_GRP_WRITE}))
 
+  logic [NUM_HOSTS-1:0] link_prev_q;
+
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_shadow_host
     logic     [NUM_GROUPS-1:0][      MARK_W:0] mark_count_d;
     logic     [    MARK_W+1:0]                 marks_in_flight;
@@ -362,10 +364,12 @@ module gdv_flush_prop
 
       `GDV_ASSUME(clear_after_mark, !clear_present || (mark_count_d[g] != '0))
 
+      // the unit drops its marks a cycle after the fall and holds no shadow of them until then
       `GDV_PROVE(inv_mark_state,
-                 (g_mark[h].u_mark.count_q[g] == mark_count_q)
-                 && (mark_err_q == MARK_DEPTH'((1 << g_mark[h].u_mark.hit_q[g]) - 1))
-                 && (g_mark[h].u_mark.hit_q[g] <= mark_count_q))
+                 (link_prev_q[h] && (g_mark[h].u_mark.count_q[g] == mark_count_q)
+                  && (mark_err_q == MARK_DEPTH'((1 << g_mark[h].u_mark.hit_q[g]) - 1))
+                  && (g_mark[h].u_mark.hit_q[g] <= mark_count_q))
+                 || (!link_prev_q[h] && (mark_count_q == '0) && (mark_err_q == '0)))
 
       // group error: a clear waits for the first flush requested after it, and a later clear while one is
       // pending counts only if no flush came between the two
@@ -569,8 +573,19 @@ module gdv_flush_prop
       end
     end
 
+    // a mark needs its w beat taken with the link served, in this cycle and the one before
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        link_prev_q[h] <= 1'b0;
+      end else begin
+        link_prev_q[h] <= host_link_up[h];
+      end
+    end
+
     `GDV_ASSUME(mark_room, marks_in_flight <= (MARK_W + 2)'(MARK_DEPTH))
-    `GDV_PROVE(mark_bound, marks_held <= (MARK_W + 2)'(MARK_DEPTH))
+    `GDV_ASSUME(mark_after_fall, !ingress_flush_clear_mark[h] || link_prev_q[h])
+    `GDV_PROVE(inv_mark_link, g_mark[h].u_mark.link_q == link_prev_q[h])
+    `GDV_PROVE(mark_bound, !link_prev_q[h] || (marks_held <= (MARK_W + 2)'(MARK_DEPTH)))
 
     // flush_sync answers
     always_ff @(posedge clk or negedge rst_n) begin

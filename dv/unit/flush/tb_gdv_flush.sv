@@ -375,7 +375,8 @@ module tb_gdv_flush;
     ingress_flush_clear_mark  = '0;
     ingress_flush_clear_group = GROUP_W'($urandom);
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      if ((mark_wait[h].size() > 0) && (mark_flight[h].size() < MARK_DEPTH)) begin
+      // a mark follows a W beat taken with the link served, so never in the cycle of a rise
+      if ((mark_wait[h].size() > 0) && (mark_flight[h].size() < MARK_DEPTH) && link_d1[h]) begin
         mark_t mark;
         int    id;
         id = mark_wait[h].pop_front();
