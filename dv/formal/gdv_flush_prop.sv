@@ -364,7 +364,7 @@ module gdv_flush_prop
 
       `GDV_ASSUME(clear_after_mark, !clear_present || (mark_count_d[g] != '0))
 
-      // the unit drops its marks a cycle after the fall and holds no shadow of them until then
+      // the unit drops its marks a cycle after the fall, when the shadow is already empty
       `GDV_PROVE(inv_mark_state,
                  (link_prev_q[h] && (g_mark[h].u_mark.count_q[g] == mark_count_q)
                   && (mark_err_q == MARK_DEPTH'((1 << g_mark[h].u_mark.hit_q[g]) - 1))
@@ -573,7 +573,7 @@ module gdv_flush_prop
       end
     end
 
-    // a mark needs its w beat taken with the link served, in this cycle and the one before
+    // a mark follows a w beat taken with the link served, so the link was up a cycle before it
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         link_prev_q[h] <= 1'b0;
