@@ -94,9 +94,10 @@ plan added the cases marked R2. Each case that held is listed with the fix taken
        in epoch 6. The old clear is applied just before flush 6 completes, so flush 7 finds GRP_ERR clear and a clean
        epoch and reports success although X was lost.
      - high
-     - Errors that arrive after a clear was recorded set an error-after-clear bit, and applying the clear loads GRP_ERR
-       from that bit.
-     - ``error_after_clear``; flush unit testbench; flush protocol model
+     - Errors whose memory B comes in the cycle of the clear's W handshake or later set an error-after-clear bit, and
+       applying the clear loads GRP_ERR from that bit.
+     - ``error_after_clear``, ``clear_behind_reg_queue``, ``clear_behind_fifth_flush``, ``clear_behind_held_reads``;
+       flush unit testbench; flush protocol model
    * - R2-2
      - A read of line X is held behind its write. Later reads with the same ID take every read tracker the host may
        have and cannot return ahead of the held read, which needs a tracker when released, so the port hangs.
