@@ -24,6 +24,7 @@ type
     write_id: write_id_t;
     flush_id: flush_id_t;
     stale: boolean;
+    mark_err: boolean;
   end;
 
   tracker_t: record
@@ -53,6 +54,7 @@ type
     flushes_before: flush_count_t;
     clears_before: clear_count_t;
     fate: fate_t;
+    clears_at_loss: clear_count_t;
   end;
 
   host_flush_t: record
@@ -120,6 +122,8 @@ begin
     stream[stream_count].write_id := write_id;
   elsif kind = OP_FLUSH | kind = OP_SYNC then
     stream[stream_count].flush_id := flush_id;
+  else
+    stream[stream_count].mark_err := false;
   endif;
   stream_count := stream_count + 1;
 end;
@@ -177,16 +181,19 @@ begin
 end;
 
 -- a success for flush k needs every earlier persistent write durable that
--- follows the last clear before k or lies in the epoch that k closes
+-- follows the last clear before k, lies in the epoch that k closes, or was
+-- lost after the host issued that clear
 function success_allowed(k: flush_id_t): boolean;
 begin
   for w: write_id_t do
     if w <= writes_issued then
       if host_writes[w].persistent
          & host_writes[w].flushes_before < k
+         & host_writes[w].fate != DURABLE
          & (host_writes[w].clears_before = host_flushes[k].clears_before
-            | host_writes[w].flushes_before = k - 1)
-         & host_writes[w].fate != DURABLE then
+            | host_writes[w].flushes_before = k - 1
+            | (host_writes[w].fate = LOST
+               & host_writes[w].clears_at_loss >= host_flushes[k].clears_before)) then
         return false;
       endif;
     endif;
@@ -209,6 +216,15 @@ begin
   if clear_pending then
     err_after_clear := true;
   endif;
+
+  -- marked clears still in the stream
+  for i: 0..STREAM_DEPTH-1 do
+    if i < stream_count then
+      if stream[i].kind = OP_CLEAR & !stream[i].stale then
+        stream[i].mark_err := true;
+      endif;
+    endif;
+  endfor;
 end;
 
 procedure initialize(coalescing: boolean);
@@ -281,6 +297,7 @@ ruleset kind: op_kind_t do
   end;
 endruleset;
 
+-- issue into the stream stands for the clear's w beat, where it is marked
 rule "host clears grp_err"
   clears_issued < CLEARS & stream_count < STREAM_DEPTH
 ==>
@@ -299,6 +316,9 @@ begin
   for i: 0..STREAM_DEPTH-1 do
     if i < stream_count then
       stream[i].stale := true;
+      if stream[i].kind = OP_CLEAR then
+        undefine stream[i].mark_err;
+      endif;
     endif;
   endfor;
   for i: 0..WRITES-1 do
@@ -382,13 +402,13 @@ rule "ordering point takes grp_err clear"
 begin
   if !stream[0].stale then
     if ring_pending = 0 then
-      grp_err := false;
+      grp_err := stream[0].mark_err;
     elsif !clear_pending then
       clear_pending := true;
       clear_seq := seq_last + 1;
-      err_after_clear := false;
+      err_after_clear := stream[0].mark_err;
     elsif clear_seq = seq_last + 1 then
-      err_after_clear := false;
+      err_after_clear := stream[0].mark_err;
     endif;
   endif;
   stream_pop();
@@ -449,6 +469,7 @@ ruleset ok: boolean do
         host_writes[id].fate := DURABLE;
       else
         host_writes[id].fate := LOST;
+        host_writes[id].clears_at_loss := clears_issued;
         retire_error(trackers[0].epoch);
       endif;
     else
@@ -464,6 +485,7 @@ rule "scheduler retires dropped write"
 begin
   host_writes[trackers[0].write_id].fate := LOST;
   if trackers[0].persistent then
+    host_writes[trackers[0].write_id].clears_at_loss := clears_issued;
     epoch_count[trackers[0].epoch] := epoch_count[trackers[0].epoch] - 1;
     retire_error(trackers[0].epoch);
   endif;
