@@ -79,14 +79,27 @@ module gdv_outbound
     output logic         [  NUM_HOSTS-1:0][       VECTOR_W-1:0] outbound_regs_pba_set_vector
 );
 
+  // registered link state for the sticky down records, as the raw input arrives late
+  logic [NUM_HOSTS-1:0] link_down_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_down_q <= '0;
+    end else begin
+      link_down_q <= ~host_link_up;
+    end
+  end
+
   // lookups
   fw_req_t                       aw_req;
   fw_req_t                       ar_req;
   logic                          wr_issue_valid;
   fw_issue_t                     wr_issue;
+  logic                          wr_issue_drop;
   logic                          wr_issue_ready;
   logic                          rd_issue_valid;
   fw_issue_t                     rd_issue;
+  logic                          rd_issue_drop;
   logic                          rd_issue_ready;
   logic                          merge_wr_done_valid;
   logic      [      FW_ID_W-1:0] merge_wr_done_id;
@@ -107,12 +120,14 @@ module gdv_outbound
   gdv_outbound_lookup u_wr_lookup (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .link_lookup_down         (link_down_q),
       .fw_lookup_valid          (fw_awvalid),
       .fw_lookup_req            (aw_req),
       .lookup_fw_ready          (fw_awready),
       .regs_outbound_win_cfg    (regs_outbound_win_cfg),
       .lookup_issue_valid       (wr_issue_valid),
       .lookup_issue             (wr_issue),
+      .lookup_issue_drop        (wr_issue_drop),
       .issue_lookup_ready       (wr_issue_ready),
       .merge_lookup_done_valid  (merge_wr_done_valid),
       .merge_lookup_done_id     (merge_wr_done_id),
@@ -125,12 +140,14 @@ module gdv_outbound
   gdv_outbound_lookup u_rd_lookup (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .link_lookup_down         (link_down_q),
       .fw_lookup_valid          (fw_arvalid),
       .fw_lookup_req            (ar_req),
       .lookup_fw_ready          (fw_arready),
       .regs_outbound_win_cfg    (regs_outbound_win_cfg),
       .lookup_issue_valid       (rd_issue_valid),
       .lookup_issue             (rd_issue),
+      .lookup_issue_drop        (rd_issue_drop),
       .issue_lookup_ready       (rd_issue_ready),
       .merge_lookup_done_valid  (merge_rd_done_valid),
       .merge_lookup_done_id     (merge_rd_done_id),
@@ -245,9 +262,11 @@ module gdv_outbound
         .host_link_up                (host_link_up[h]),
         .issue_port_aw_valid         (issue_port_aw_valid[h]),
         .issue_port_aw               (wr_issue),
+        .issue_port_aw_drop          (wr_issue_drop),
         .port_issue_aw_ready         (port_issue_aw_ready[h]),
         .issue_port_ar_valid         (issue_port_ar_valid[h]),
         .issue_port_ar               (rd_issue),
+        .issue_port_ar_drop          (rd_issue_drop),
         .port_issue_ar_ready         (port_issue_ar_ready[h]),
         .router_port_w_valid         (router_port_w_valid[h]),
         .router_port_w               (router_port_w),

@@ -4,12 +4,14 @@ module gdv_outbound_lookup
 (
     input  logic                                                  clk,
     input  logic                                                  rst_n,
+    input  logic         [    NUM_HOSTS-1:0]                      link_lookup_down,
     input  logic                                                  fw_lookup_valid,
     input  fw_req_t                                               fw_lookup_req,
     output logic                                                  lookup_fw_ready,
     input  out_win_cfg_t [    NUM_HOSTS-1:0][NUM_OUT_WINDOWS-1:0] regs_outbound_win_cfg,
     output logic                                                  lookup_issue_valid,
     output fw_issue_t                                             lookup_issue,
+    output logic                                                  lookup_issue_drop,
     input  logic                                                  issue_lookup_ready,
     input  logic                                                  merge_lookup_done_valid,
     input  logic         [      FW_ID_W-1:0]                      merge_lookup_done_id,
@@ -106,6 +108,34 @@ module gdv_outbound_lookup
   assign req_valid = head_valid_q;
   assign req = head_q;
 
+  // hosts seen down since acceptance. The records take the registered link state, so a new request starts
+  // clear and each cycle is folded in one cycle later.
+  logic [NUM_HOSTS-1:0] head_down_q;
+  logic [NUM_HOSTS-1:0] spare_down_q;
+  logic [NUM_HOSTS-1:0] head_down;
+  logic [NUM_HOSTS-1:0] spare_down;
+
+  assign head_down  = head_down_q | link_lookup_down;
+  assign spare_down = spare_down_q | link_lookup_down;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_down_q  <= '0;
+      spare_down_q <= '0;
+    end else begin
+      if (!head_valid_q || req_pop) begin
+        head_down_q <= spare_valid_q ? spare_down : '0;
+      end else begin
+        head_down_q <= head_down;
+      end
+      if (req_push && head_valid_q && !req_pop) begin
+        spare_down_q <= '0;
+      end else begin
+        spare_down_q <= spare_down;
+      end
+    end
+  end
+
   // size and burst are checked on arrival
   logic unused_req_kind;
   assign unused_req_kind = ^{req.size, req.burst};
@@ -174,6 +204,33 @@ module gdv_outbound_lookup
     end
   end
 
+  // down records of the issue stage
+  logic [NUM_HOSTS-1:0] issue_down_q;
+  logic [NUM_HOSTS-1:0] skid_down_q;
+  logic [NUM_HOSTS-1:0] issue_down;
+  logic [NUM_HOSTS-1:0] skid_down;
+
+  assign issue_down = issue_down_q | link_lookup_down;
+  assign skid_down  = skid_down_q | link_lookup_down;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_down_q <= '0;
+      skid_down_q  <= '0;
+    end else begin
+      if (issue_free) begin
+        issue_down_q <= skid_valid_q ? skid_down : head_down;
+      end else begin
+        issue_down_q <= issue_down;
+      end
+      if (req_pop) begin
+        skid_down_q <= head_down;
+      end else begin
+        skid_down_q <= skid_down;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (issue_free) begin
       issue_q         <= skid_valid_q ? skid_q : lookup;
@@ -228,6 +285,12 @@ module gdv_outbound_lookup
   assign lookup_issue = issue_q;
   assign issue_fire = lookup_issue_valid && issue_lookup_ready;
   assign entry_inc = issue_fire ? ((entry_hit != '0) ? entry_hit : entry_free_first) : '0;
+
+  // a hit on a host that was down since acceptance is refused at the port
+  logic [HOST_W-1:0] issue_host;
+
+  assign issue_host = HOST_W'(issue_q.window >> OUT_WIN_W);
+  assign lookup_issue_drop = issue_q.hit && issue_down[issue_host];
 
   // both count steps are formed from flops, so the late issue and done only select one.
   logic [OUT_ID_ENTRIES-1:0][OUT_INFLIGHT_W-1:0] entry_count_up;

@@ -9,9 +9,11 @@ module gdv_outbound_port
     input  logic                          host_link_up,
     input  logic                          issue_port_aw_valid,
     input  fw_issue_t                     issue_port_aw,
+    input  logic                          issue_port_aw_drop,
     output logic                          port_issue_aw_ready,
     input  logic                          issue_port_ar_valid,
     input  fw_issue_t                     issue_port_ar,
+    input  logic                          issue_port_ar_drop,
     output logic                          port_issue_ar_ready,
     input  logic                          router_port_w_valid,
     input  fw_wbeat_t                     router_port_w,
@@ -65,6 +67,7 @@ module gdv_outbound_port
 
   localparam int unsigned JOB_DEPTH = 4;
   localparam int unsigned FW_QUEUE_DEPTH = 2;
+  localparam int unsigned FW_COUNT_W = $clog2(FW_QUEUE_DEPTH + 1);
   localparam int unsigned RESP_QUEUE_DEPTH = 2;
   localparam int unsigned LANE_W = BLOCK_LSB - BEAT_LSB;
   localparam int unsigned RECORD_WORD_W = RECORD_ADDR_LSB - REG_WORD_LSB;
@@ -134,7 +137,7 @@ module gdv_outbound_port
   fw_issue_t                                  fw_ar;
 
   logic                                       unused_fw_aw_afull;
-  logic      [$clog2(FW_QUEUE_DEPTH + 1)-1:0] unused_fw_aw_count;
+  logic      [$clog2(FW_QUEUE_DEPTH + 1)-1:0] fw_aw_count;
 
   gdv_fifo #(
       .WIDTH     ($bits(fw_issue_t)),
@@ -151,11 +154,11 @@ module gdv_outbound_port
       .empty    (fw_aw_empty),
       .full     (fw_aw_full),
       .afull    (unused_fw_aw_afull),
-      .count    (unused_fw_aw_count)
+      .count    (fw_aw_count)
   );
 
   logic unused_fw_ar_afull;
-  logic [$clog2(FW_QUEUE_DEPTH + 1)-1:0] unused_fw_ar_count;
+  logic [$clog2(FW_QUEUE_DEPTH + 1)-1:0] fw_ar_count;
 
   gdv_fifo #(
       .WIDTH     ($bits(fw_issue_t)),
@@ -172,11 +175,55 @@ module gdv_outbound_port
       .empty    (fw_ar_empty),
       .full     (fw_ar_full),
       .afull    (unused_fw_ar_afull),
-      .count    (unused_fw_ar_count)
+      .count    (fw_ar_count)
   );
 
   assign port_issue_aw_ready = !fw_aw_full;
   assign port_issue_ar_ready = !fw_ar_full;
+
+  // drop marks of the queued bursts, head first. They are sticky and take the registered link state, so a
+  // burst still queued in the fall cycle is refused whatever the link does later. A grant also needs the link
+  // up in its own cycle, so the last new burst is presented in the fall cycle.
+  logic [FW_QUEUE_DEPTH-1:0] fw_aw_drop_q;
+  logic [FW_QUEUE_DEPTH-1:0] fw_aw_drop;
+  logic [FW_QUEUE_DEPTH-1:0] fw_aw_drop_next;
+  logic [FW_QUEUE_DEPTH-1:0] fw_ar_drop_q;
+  logic [FW_QUEUE_DEPTH-1:0] fw_ar_drop;
+  logic [FW_QUEUE_DEPTH-1:0] fw_ar_drop_next;
+  logic [    FW_COUNT_W-1:0] fw_aw_slot;
+  logic [    FW_COUNT_W-1:0] fw_ar_slot;
+  logic                      fw_aw_head_drop;
+  logic                      fw_ar_head_drop;
+
+  assign fw_aw_drop = fw_aw_drop_q | {FW_QUEUE_DEPTH{!link_up_q}};
+  assign fw_ar_drop = fw_ar_drop_q | {FW_QUEUE_DEPTH{!link_up_q}};
+  assign fw_aw_slot = fw_aw_count - FW_COUNT_W'(fw_aw_pop);
+  assign fw_ar_slot = fw_ar_count - FW_COUNT_W'(fw_ar_pop);
+  assign fw_aw_head_drop = fw_aw_drop[0];
+  assign fw_ar_head_drop = fw_ar_drop[0];
+
+  always_comb begin
+    fw_aw_drop_next = fw_aw_pop ? (fw_aw_drop >> 1) : fw_aw_drop;
+    fw_ar_drop_next = fw_ar_pop ? (fw_ar_drop >> 1) : fw_ar_drop;
+    for (int i = 0; i < FW_QUEUE_DEPTH; i++) begin
+      if (issue_port_aw_valid && !fw_aw_full && (fw_aw_slot == FW_COUNT_W'(i))) begin
+        fw_aw_drop_next[i] = issue_port_aw_drop;
+      end
+      if (issue_port_ar_valid && !fw_ar_full && (fw_ar_slot == FW_COUNT_W'(i))) begin
+        fw_ar_drop_next[i] = issue_port_ar_drop;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fw_aw_drop_q <= '0;
+      fw_ar_drop_q <= '0;
+    end else begin
+      fw_aw_drop_q <= fw_aw_drop_next;
+      fw_ar_drop_q <= fw_ar_drop_next;
+    end
+  end
 
   // write grant, records and messages ahead of firmware bursts
   logic                            aw_valid_q;
@@ -288,8 +335,8 @@ module gdv_outbound_port
         end
       end
     end else if (!fw_aw_empty) begin
-      if (host_up) begin
-        if (can_issue) begin
+      if (!fw_aw_head_drop) begin
+        if (host_up && can_issue) begin
           fw_aw_grant = 1'b1;
           aw_load = 1'b1;
           aw_next = '{id: {1'b0, fw_aw.id}, addr: fw_aw.addr, len: fw_aw.len};
@@ -525,8 +572,8 @@ module gdv_outbound_port
   logic       [       FW_ID_W-1:0] fake_r_id_q;
   logic       [     AXI_LEN_W-1:0] fake_r_left_q;
 
-  assign ar_grant  = !fw_ar_empty && host_up && (!ar_valid_q || hout_arready);
-  assign ar_fake   = !fw_ar_empty && !host_up && (rd_outstanding_q == '0) && !fake_r_valid_q;
+  assign ar_grant  = !fw_ar_empty && !fw_ar_head_drop && host_up && (!ar_valid_q || hout_arready);
+  assign ar_fake   = !fw_ar_empty && fw_ar_head_drop && (rd_outstanding_q == '0) && !fake_r_valid_q;
   assign fw_ar_pop = ar_grant || ar_fake;
 
   always_ff @(posedge clk or negedge rst_n) begin

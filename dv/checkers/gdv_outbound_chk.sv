@@ -3,6 +3,7 @@ module gdv_outbound_chk
 (
     input logic                                   clk,
     input logic                                   rst_n,
+    input logic [ NUM_HOSTS-1:0]                  host_link_up,
     input logic                                   fw_awready,
     input logic                                   fw_wready,
     input logic                                   fw_arready,
@@ -94,6 +95,13 @@ module gdv_outbound_chk
     ) && $stable(
         hout_arlen[h]
     ));
+
+    // a new firmware burst is presented only after a cycle with the link up, so the fall cycle is the last
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hout_awvalid[h] && !hout_awid[h][HOST_M_ID_W-1] && (!$past(hout_awvalid[h]) || $past(hout_awready[h]))
+        |-> $past(host_link_up[h]));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hout_arvalid[h] && (!$past(hout_arvalid[h]) || $past(hout_arready[h])) |-> $past(host_link_up[h]));
 
     // records and messages are single beats, and reads never use their ids
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -15,7 +15,12 @@ module gdv_outbound_lookup_chk
     input logic [OUT_ID_ENTRIES-1:0][       FW_ID_W-1:0] entry_id_q,
     input logic [OUT_ID_ENTRIES-1:0][OUT_INFLIGHT_W-1:0] entry_count_q,
     input logic [OUT_ID_ENTRIES-1:0]                     entry_done,
-    input logic [OUT_INFLIGHT_W-1:0]                     inflight_q
+    input logic [OUT_INFLIGHT_W-1:0]                     inflight_q,
+    input logic [     NUM_HOSTS-1:0]                     link_lookup_down,
+    input logic                                          req_pop,
+    input logic                                          issue_fire,
+    input logic [     NUM_HOSTS-1:0]                     head_down,
+    input logic [     NUM_HOSTS-1:0]                     issue_down
 );
 
   // in-flight count matches the table and never wraps
@@ -38,6 +43,14 @@ module gdv_outbound_lookup_chk
   // the spare and skid entries fill only behind the one they back
   assert property (@(posedge clk) disable iff (!rst_n) spare_valid_q |-> head_valid_q);
   assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> issue_valid_q);
+
+  // down records only grow while their request waits, and take each cycle's link state
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid_q && !req_pop |=> (head_down & $past(head_down)) == $past(head_down));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid_q && !issue_fire |=> (issue_down & $past(issue_down)) == $past(issue_down));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid_q && !req_pop |=> (head_down & $past(link_lookup_down)) == $past(link_lookup_down));
 
   // an offered burst stays offered
   assert property (@(posedge clk) disable iff (!rst_n)

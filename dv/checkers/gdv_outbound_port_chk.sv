@@ -4,7 +4,14 @@ module gdv_outbound_port_chk
 (
     input logic                      clk,
     input logic                      rst_n,
+    input logic                      host_link_up,
     input logic                      host_up,
+    input logic                      fw_aw_empty,
+    input logic                      fw_aw_pop,
+    input logic                      fw_aw_head_drop,
+    input logic                      fw_ar_empty,
+    input logic                      fw_ar_pop,
+    input logic                      fw_ar_head_drop,
     input logic                      job_push,
     input logic                      job_full,
     input logic                      job_pop,
@@ -36,11 +43,21 @@ module gdv_outbound_port_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_outstanding_q <= OUT_INFLIGHT_W'(OUT_INFLIGHT));
 
-  // local answers only with no host response owed
+  // refused bursts are answered locally with no host response owed, and granted ones are unmarked
   assert property (@(posedge clk) disable iff (!rst_n)
-      fw_aw_fake |-> !host_up && (wr_outstanding_q == '0));
+      fw_aw_fake |-> fw_aw_head_drop && (wr_outstanding_q == '0));
   assert property (@(posedge clk) disable iff (!rst_n)
-      ar_fake |-> !host_up && (rd_outstanding_q == '0));
+      ar_fake |-> fw_ar_head_drop && (rd_outstanding_q == '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fw_aw_grant |-> !fw_aw_head_drop && host_up);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_grant |-> !fw_ar_head_drop && host_up);
+
+  // a queued burst that sees the link down stays marked until it leaves
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !fw_aw_empty && !fw_aw_pop && (!host_link_up || fw_aw_head_drop) |=> fw_aw_head_drop);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !fw_ar_empty && !fw_ar_pop && (!host_link_up || fw_ar_head_drop) |=> fw_ar_head_drop);
 
   // the aw register is loaded only when free
   assert property (@(posedge clk) disable iff (!rst_n) aw_load |-> !aw_valid_q || hout_awready);
