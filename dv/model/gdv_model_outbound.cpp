@@ -63,7 +63,8 @@ void ReferenceModel::on_host_out_aw(const AddrEvent& ev) {
   FwBurst* match = nullptr;
   for (auto& entry : fw_) {
     FwBurst& burst = entry.second;
-    if (burst.write && !burst.refused && !burst.forwarded && burst.host == ev.host && burst.ev.id == ev.id) {
+    if (burst.write && !burst.refused && !burst.forwarded && !burst.done && burst.host == ev.host &&
+        burst.ev.id == ev.id) {
       match = &burst;
       break;
     }
@@ -182,7 +183,8 @@ void ReferenceModel::on_host_out_ar(const AddrEvent& ev) {
   }
   for (auto& entry : fw_) {
     FwBurst& burst = entry.second;
-    if (burst.write || burst.refused || burst.forwarded || burst.host != ev.host || burst.ev.id != ev.id) continue;
+    if (burst.write || burst.refused || burst.forwarded || burst.done || burst.host != ev.host || burst.ev.id != ev.id)
+      continue;
     if (ev.addr != burst.host_addr || ev.len != burst.ev.len || ev.size != burst.ev.size ||
         ev.burst != burst.ev.burst) {
       fail(ev.cycle, burst_name(burst) + ": forwarded as addr " + hex(ev.addr) + ", expected " + hex(burst.host_addr));
