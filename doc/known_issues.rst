@@ -14,21 +14,17 @@ Missed targets
 
    * - Target
      - Best figure and reason
-   * - Setup slack after synthesis
+   * - Setup margin after synthesis
      - Every path should meet 1,876 ps with no negative slack, and with 190 ps (10% of the period) to spare as the
        aim, because slack moves by 100 ps and more between synthesis runs of nearly the same RTL. ``make synth``
-       gives gdv_top -16.7 ps worst setup slack on 16 endpoints and 513 endpoints under 190 ps, while the
-       synthesis tool's own estimate of the layout meets the clock with 1 ps to spare. Every failing endpoint is
-       the flush unit's record register of one group (``u_batch/record_q``), reached from the ``host_link_up``
-       input with its full input budget of 375 ps through the link-down handling of the flush rings and the
-       outbound record request. The flush unit's RTL is that of the run before, where no endpoint from
-       ``host_link_up`` was under 190 ps. Three changes were tried. The window busy count now adds its increment a
-       cycle late, which removed a path from the window enables to the count that had reached -49 ps. Loading the
-       record register whenever it has room made the record path worse (-83 ps), and loading it with the link
-       state left out of the room removed the record path but moved the worst slack to -118 ps in the register
-       file and the read return, whose RTL had not changed, so both were taken back. The synthesis tool's higher
-       effort gave -45.7 ps. Every unit meets timing at both corners after layout (``make pnr``), and the drain
-       sequencer meets the clock after synthesis with 143 ps to spare.
+       gives gdv_top +15.7 ps worst setup slack, so the clock is met, but 557 endpoints lie under 190 ps. Most of
+       them are in the response router (293, worst +15.7 ps in the read order pick), whose RTL has not changed since
+       release 1.0, and 124 run from the ``host_link_up`` input into the outbound port's job queue (+164 ps). On the
+       RTL before, gdv_top missed the clock by 16.7 ps on 16 endpoints of the flush unit's record register, reached
+       from ``host_link_up``. Three changes to that path were tried then and taken back (a window busy count that
+       adds its increment a cycle late was kept), and the synthesis tool's higher effort gave -45.7 ps. That path now
+       has no endpoint under 190 ps. Every unit meets timing at both corners after layout (``make pnr``), and the
+       drain sequencer and the mirroring engine meet the clock after synthesis with 143 ps and 70 ps to spare.
 
 Features not yet built
 ----------------------
@@ -144,6 +140,11 @@ Weaknesses
        handshake, which is exact only while the fabric holds AWREADY high. The tests that check the treatment of a
        write in the exact cycle of a break or a state change therefore keep the fabric's AWREADY high, and the other
        tests check the treatment within the allowance of the model.
+   * - Firmware bursts at a link fall in the model
+     - The reference model sees handshakes, not VALID levels, so it cannot tell which firmware AW or AR was presented
+       on a host's outbound master in the fall cycle. It accepts the first handshake on each channel after the fall
+       as one presented by then. ``fw_link_queued`` and ``fw_link_lookup`` check the exact outcome of their cases
+       themselves.
    * - Flush latency after the fabric's B
      - The engine adds three cycles to the B, so a FLUSH_SYNC read returns 12 cycles after the fabric's B of the last
        covered write (``perf_flush_latency``), while the bridge's target of 12 cycles is met with 9 cycles from the B

@@ -14,7 +14,7 @@ Running
 ``make synth`` synthesizes ``gdv_top``, ``gdv_drain`` and ``gdv_mirror`` in turn (``SYNTH_TOPS``), and writes the
 netlist, the log and the reports below for each top to ``build/synth/<top>/``. The commands and the tool versions are
 kept in ``tools/`` (see its README). ``FLOW_HOME`` must name the OpenROAD flow scripts, whose ASAP7 platform supplies
-the libraries. On the RTL of commit 8407eef a run of the three tops took 157 s on three threads.
+the libraries. On the RTL of commit c98be27 a run of the three tops took 132 s on three threads.
 
 .. list-table::
    :header-rows: 1
@@ -129,9 +129,8 @@ Constraints
 Results
 -------
 
-The figures below are those of one run of ``make synth`` on the RTL of commit 8407eef. The bridge and the sequencer
-have the same RTL there as on commit d9915e8, but for one blank line, and their figures are the same as on that
-commit.
+The figures below are those of one run of ``make synth`` on the RTL of commit c98be27. The sequencer and the engine
+have the same RTL there as on commit 8407eef, and their figures are the same as on that commit.
 
 .. list-table::
    :header-rows: 1
@@ -142,39 +141,39 @@ commit.
      - gdv_drain
      - gdv_mirror
    * - Worst setup slack, netlist timed with fan-out wire loads and no buffering
-     - -16.7 ps
+     - +15.7 ps
      - +143.2 ps
      - +70.5 ps
    * - Endpoints with negative slack, same timing
-     - 16
+     - 0
      - 0
      - 0
    * - Total negative slack, same timing
-     - -258 ps
+     - 0
      - 0
      - 0
    * - Worst setup slack, with layout buffers and clock tree estimated
-     - +1 ps
+     - +25 ps
      - +45 ps
      - +117 ps
    * - Endpoints with a slack under 190 ps
-     - 513
+     - 557
      - 2
      - 4
    * - Cells, of which registers
-     - 571,505, 125,628
+     - 572,232, 125,992
      - 7,308, 2,210
      - 166,209, 43,452
    * - Cell area including macros
-     - 98,945 um2
+     - 99,151 um2
      - 1,135 um2
      - 26,506 um2
 
-``gdv_top`` does not meet the clock after synthesis on this commit. Its 16 failing endpoints all lie on paths from the
-input ``host_link_up[1]`` to the batch record register of group 3 of host 1 in the flush unit
-(``u_flush/g_host[1].g_group[3].u_batch/record_q``). The worst path starts after the 375 ps input budget and passes 16
-cells, four of which drive 31 to 53 loads each. The full-size block is not laid out. Laid out alone, every unit meets
-timing at both corners (see Layout), gdv_flush on commit 1ccb099 with the same RTL as here.
+``gdv_top`` meets the clock after synthesis on this commit. Its worst path runs in the response router, from the
+picked slot register of host 1's read order table (``u_route/g_host[1].u_order/picked_q``) to its pick register
+(``pick_onehot_q``), whose RTL has not changed since release 1.0. The flush unit's batch record register, which
+missed the clock by 16.7 ps on commit d9915e8, has no endpoint under 190 ps. The full-size block is not laid out.
+Laid out alone, every unit meets timing at both corners (see Layout).
 
 ``gdv_mirror`` meets the clock after synthesis. The overlap table of its overlap check (``u_hazard``) was timed with
 extra path reports in a run of the same script by hand on the same RTL. The stage 1 compare into the stage-2 match
@@ -184,12 +183,13 @@ and the issue decision after it have +246 ps at worst, into the MIRROR_HELD coun
 stages. The engine's worst path is described under Timing margin.
 
 The netlist timing leaves nets of high fan-out unbuffered, because the router repairs them, and so it is pessimistic.
-The estimate buffers them and adds a clock tree. In ``gdv_top`` its latest path runs from the host area register of
-the APB management file (``u_regs/u_apb/area_host_q``) to the output ``apb_pslverr``. In ``gdv_drain`` it runs from
+The estimate buffers them and adds a clock tree. In ``gdv_top`` its latest path runs from the stream output
+register of host 2's ingress (``u_stream/out_q``) to the held-read count of the ordering point
+(``u_tracker/g_host[2].u_held_reads/count_ahead_q``). In ``gdv_drain`` it runs from
 the sequencer state (``u_seq/state_q``) to its next count register (``u_seq/count_next_q``). Slack moves between
 revisions of the RTL, also on paths whose RTL has not changed, because synthesis spends spare time on area.
 
-.. list-table:: Area by unit, gdv_top, commit d9915e8
+.. list-table:: Area by unit, gdv_top, commit c98be27
    :header-rows: 1
    :widths: 40 15 20 25
 
@@ -199,36 +199,36 @@ revisions of the RTL, also on paths whose RTL has not changed, because synthesis
      - Area (um2)
    * - gdv_resp_route
      - 1
-     - 164,626
-     - 35,503
+     - 164,889
+     - 35,512
    * - gdv_wr_tracker
      - 1
-     - 144,506
-     - 22,519
+     - 143,591
+     - 22,486
    * - gdv_regs
      - 1
-     - 64,550
-     - 11,168
+     - 64,301
+     - 11,156
    * - gdv_host_ingress
      - 4
-     - 65,982
-     - 10,542
+     - 66,612
+     - 10,656
    * - gdv_mem_sched
      - 1
-     - 32,160
-     - 6,947
+     - 32,111
+     - 6,944
    * - gdv_outbound
      - 1
-     - 46,180
-     - 6,751
+     - 46,543
+     - 6,789
    * - gdv_flush
      - 1
-     - 25,498
-     - 3,892
+     - 25,928
+     - 3,971
    * - top level and reset synchronizer
      - 1
-     - 28,003
-     - 1,624
+     - 28,257
+     - 1,638
 
 .. list-table:: Area by unit, gdv_drain, commit d9915e8
    :header-rows: 1
@@ -297,41 +297,44 @@ timing exception. Before release 1.0 four passes of RTL fixes took the count of 
 taking the host W ready from the host's own registers took it to 321 at release 1.0 (commit 714ac40). The fixes
 register decodes and picks, hold queue heads in registers, keep precomputed sums and payment flags in the deficit
 arbiters, form both steps of a counter ahead of a late select, and let queue storage take push data in every cycle.
-The count was 324 on commit 1ccb099, all in ``gdv_top``. On commit d9915e8 it is 513 in ``gdv_top`` and 2 in the
-sequencer, and none of them has been fixed yet. On commit 8407eef these are unchanged, and the mirroring engine adds 4.
+The count was 324 on commit 1ccb099, all in ``gdv_top``, and 513 on commit d9915e8, with 2 in the sequencer. The
+mirroring engine added 4 on commit 8407eef. On commit c98be27 ``gdv_top`` has 557, none of which has been fixed yet.
 
-.. list-table:: Endpoints under 190 ps, commit d9915e8
+.. list-table:: Endpoints under 190 ps, commit c98be27
    :header-rows: 1
    :widths: 60 20 20
 
    * - Start and end registers
      - Endpoints
      - Worst slack
-   * - Input ``host_link_up`` into the flush unit's batch record registers (``u_batch/record_q``)
-     - 93
-     - -16.7 ps
-   * - Outbound fake R valid (``fake_r_valid_q``) into the firmware fault register
-     - 7
-     - +88 ps
-   * - Input ``host_link_up`` into the flush unit's record register (``u_flush/rec_q``)
-     - 92
-     - +99 ps
+   * - Picked slot of a read order table into its pick register (``u_route/g_host[1].u_order``)
+     - 15
+     - +15.7 ps
+   * - Arriving read tracker of the response router (``arrive_tracker_a1``) into the read buffer and the read return
+     - 22
+     - +34 ps
+   * - Read return queue pointer (``u_return/queue_rd_ptr_q``) into the host R data register
+     - 256
+     - +84 ps
    * - Outbound B queue pointer into the firmware fault register and the write lookup entry count
-     - 24
-     - +106 ps
-   * - AW queue head valid of one host in the scheduler into the AW queue head of another
-     - 52
-     - +166 ps
-   * - Input ``apb_pwdata`` into the window registers of the APB management file (``u_apb/win_q``)
-     - 224
-     - +167 ps
-   * - Input ``host_link_up`` into the outbound port's AW register and read outstanding count
-     - 19
-     - +170 ps
+     - 40
+     - +96 ps
+   * - Read tracker pool pointer of the ordering point into the scheduler's AR queues and the router's read table
+     - 62
+     - +119 ps
+   * - Ingress stream output register into the held-read count of the ordering point
+     - 3
+     - +147 ps
+   * - Input ``host_link_up`` into the outbound port's job queue (``u_job/mem_q``)
+     - 124
+     - +164 ps
    * - Window enables (``u_apb/win_en_q``) into the ingress stream entry register
-     - 2
-     - +180 ps
-   * - Sequencer state (``u_seq/state_q``) into its next count register, ``gdv_drain``
+     - 34
+     - +165 ps
+   * - Write tracker pool pointer into the write order head mark
+     - 1
+     - +188 ps
+   * - Sequencer state (``u_seq/state_q``) into its next count register, ``gdv_drain`` on commit 8407eef
      - 2
      - +143 ps
    * - Link queue count of a completion ring (``u_join/g_ring[1].u_ring/queue_count_q``) into the top bits of the
@@ -339,9 +342,9 @@ sequencer, and none of them has been fixed yet. On commit 8407eef these are unch
      - 4
      - +70 ps
 
-The flush unit and the top level have the same RTL as at commit 1ccb099, where no endpoint from ``host_link_up`` was
-under 190 ps. The window enables into the ingress window busy counts (125 endpoints at +40 ps on commit 1ccb099) and
-the read order pick (15 endpoints at +19 ps) no longer appear.
+Most of these paths lie in RTL that has not changed since release 1.0, and their slack moves from run to run, as
+the read order pick shows, which was at +19 ps on commit 1ccb099 and absent on commit d9915e8. The paths from
+``host_link_up`` into the flush unit, 185 endpoints on commit d9915e8, have no endpoint under 190 ps on commit c98be27.
 
 In the mirroring engine, the ring's link queue count decides whether a link B matches a queued write, and an error B
 that matches breaks the mirror in the same cycle. The break clears the sync flag to the overlap check, which forms the held flag from it and the stage-2 overlap,
@@ -450,9 +453,9 @@ unknown, among them 10 of the 16 ports of the engine.
 Results
 ^^^^^^^
 
-One run of ``make gate`` on commit 376cd7c, whose RTL and top-level testbench are those of commit 44140c6, passed
-every check (``GATE_JOBS=3``, ``SYNTH_THREADS=3``). It took 14 minutes 38 seconds in all. Synthesis took 133 s for
-``gdv_top``, 2 s for ``gdv_drain`` and 16 s for ``gdv_mirror``, and the harness took 142 s to build.
+One run of ``make gate`` on commit c98be27 passed every check (``GATE_JOBS=3``). It took the netlists of ``make
+synth`` on the same commit (``GATE_NETLIST``, ``GATE_DRAIN_NETLIST`` and ``GATE_MIRROR_NETLIST``) and took 14 minutes
+19 seconds in all, while the CI targets ran on the same machine. The harness took 188 s to build.
 
 .. list-table::
    :header-rows: 1
@@ -462,22 +465,22 @@ every check (``GATE_JOBS=3``, ``SYNTH_THREADS=3``). It took 14 minutes 38 second
      - Wall time
      - Figures
    * - Reset from unknown values
-     - 13 s
+     - 25 s
      - 59 data outputs held unknown bits, 6,284 bits in all
    * - ``flush_record``
-     - 53 s
+     - 68 s
      - None
    * - ``drain_load``
-     - 447 s
+     - 503 s
      - 479 cycles from trigger to acknowledge and 725 to done
    * - ``mirror_smoke``
-     - 68 s
+     - 67 s
      - 32 mirrored bursts and 80 link W beats
 
 The drain and mirroring figures are the same as those of the RTL on the same commit, in the top-level harness with
-the bound checkers. The simulator built the gate-level harness as a slower program, because the 24 GB of memory of the machine
-did not hold its faster build, and the tests ran 26 to 37 times longer than in the run on commit 8407eef, where
-``flush_record`` took 2 s and ``drain_load`` 12 s.
+the bound checkers. The simulator builds the gate-level harness as a slower program, because the 24 GB of memory of
+the machine do not hold its faster build, and the tests run 26 to 42 times longer than on the RTL of commit 8407eef,
+where ``flush_record`` took 2 s and ``drain_load`` 12 s.
 
 Layout
 ------
@@ -577,16 +580,17 @@ a corner or a figure is missing or cannot be read.
 Results
 ~~~~~~~
 
-The three units whose RTL changed since commit 1ccb099 (gdv_host_ingress, gdv_regs and gdv_drain) were laid out on
-the RTL of commit d9915e8 by one run of ``make pnr`` with ``PNR_UNITS`` naming them, three at a time on two cores
-each (``PNR_JOBS=3``, ``PNR_CORES=2``, ``SYNTH_THREADS=2``). The run then proved the three routed netlists, two at a
-time on two threads each, and ran ``make gate``. It passed and took 11 minutes 24 seconds in all.
+The three units whose RTL changed since release 1.2 (gdv_host_ingress, gdv_flush and gdv_outbound) were laid out
+on the RTL of commit c98be27 by ``make pnr-unit-<unit>``, gdv_host_ingress and gdv_flush two at a time on three cores
+each and gdv_outbound alone on four (``PNR_CORES``, with ``SYNTH_THREADS`` the same). ``make equiv`` then proved the
+three routed netlists, and ``make gate`` ran its four checks on the netlists of ``make synth`` of the same commit
+(see Equivalence and gate level). Every step passed.
 
-gdv_wr_tracker, gdv_flush and gdv_mem_sched were not laid out again, because their RTL on commit d9915e8 is the same
-as on commit 1ccb099. Their rows are those of commit 1ccb099, laid out two at a time on two cores each by ``make
-pnr-unit-<unit>``, after which ``make equiv`` proved the six routed netlists of that commit in 148 s.
-gdv_resp_route and gdv_outbound have not changed since release 1.0, and their rows are those of release 1.0, laid out
-three at a time on three cores each.
+gdv_regs and gdv_drain were laid out on the RTL of commit d9915e8 by one run of ``make pnr``, three at a time on two
+cores each, which also proved them and passed in 11 minutes 24 seconds. gdv_wr_tracker and gdv_mem_sched were laid
+out on commit 1ccb099, two at a time on two cores each by ``make pnr-unit-<unit>``, and proved by ``make equiv``.
+gdv_resp_route has not changed since release 1.0, and its row is that of release 1.0. The RTL of each of these units
+is the same on commit c98be27 as on the commit of its row, but for one blank line removed from gdv_drain_log.
 
 The four units of the mirroring engine were laid out on the RTL of commit 8407eef by one run of ``make pnr`` with
 ``PNR_UNITS`` naming them, two at a time on three cores each (``PNR_JOBS=2``, ``PNR_CORES=3``, ``SYNTH_THREADS=3``).
@@ -612,16 +616,16 @@ each corner after extraction.
      - Flow (min)
      - Equivalence (s)
    * - gdv_host_ingress
-     - d9915e8
-     - 21,003
-     - 29,464
-     - 3,618
-     - +509.9
-     - +73.4
-     - +1,002.6
-     - +24.5
-     - 2.4
-     - 18
+     - c98be27
+     - 21,267
+     - 30,715
+     - 3,749
+     - +442.3
+     - +74.6
+     - +892.8
+     - +33.9
+     - 1.9
+     - 19
    * - gdv_regs
      - d9915e8
      - 72,810
@@ -656,16 +660,16 @@ each corner after extraction.
      - 15.0
      - 129
    * - gdv_flush
-     - 1ccb099
-     - 25,471
-     - 30,536
-     - 4,307
-     - +750.4
-     - +65.1
-     - +946.1
-     - +25.6
-     - 3.2
-     - 14
+     - c98be27
+     - 26,001
+     - 31,860
+     - 4,444
+     - +578.8
+     - +63.9
+     - +898.4
+     - +27.9
+     - 2.0
+     - 18
    * - gdv_mem_sched
      - 1ccb099
      - 33,409
@@ -689,16 +693,16 @@ each corner after extraction.
      - 14.3
      - 82
    * - gdv_outbound
-     - 714ac40
-     - 48,780
-     - 78,898
-     - 9,339
-     - +215
-     - +75
-     - +821
-     - +26
-     - 5.1
-     - 14
+     - c98be27
+     - 48,977
+     - 76,758
+     - 9,200
+     - +122.4
+     - +70.4
+     - +852.1
+     - +30.7
+     - 3.8
+     - 43
    * - gdv_mirror_join
      - 8407eef
      - 92,132
@@ -750,6 +754,12 @@ The buffers were added to meet the BC hold check of the 20 ps minimum input dela
 (about 350 ps at WC). Every input of a unit laid out alone carries this check. At release 1.0 the same unit had +98
 ps.
 
+Synthesized alone on commit c98be27 for the layout, gdv_host_ingress misses the clock by 145.3 ps and gdv_outbound by
+106.0 ps, on paths from their window configuration inputs (``regs_ingress_win_cfg`` into the stream entry register,
+``regs_outbound_win_cfg`` into the lookup's issue register). Those inputs take the 375 ps budget of a block port,
+although in the bridge they come straight from registers of the APB management file, where ``make synth`` of the
+whole bridge puts the same paths at +165 ps and above. The layout meets these paths at both corners.
+
 Synthesized alone on commit 8407eef, gdv_mirror_join misses the clock by 16.7 ps at its due register (``due_q``, 2
 endpoints), on paths from the input ``regs_join_timeout``. That input takes the 375 ps budget of a block port, although
 in the engine it comes straight from a register of gdv_mirror_regs. The layout meets these paths, and the worst WC
@@ -758,9 +768,3 @@ bits each carry the BC hold check, hold repair at clock tree synthesis stopped a
 buffers, and repair after global routing added 1,629 more. Hold is met at both corners after routing, and these
 buffers are most of the 8,236 cells that the layout added to the unit.
 
-``make gate`` in the same run of ``make pnr`` synthesized ``gdv_top`` (129 s) and ``gdv_drain`` (1 s) on commit
-d9915e8, as ``make synth`` does, and passed its three checks: the reset from unknown values (16 s),
-``flush_record`` (1 s) and ``drain_load`` (8 s), after a build of the harness of 59 s. The drain test measured 475
-cycles from trigger to acknowledge and 721 to done, as it does on the RTL of the same commit. In the run on commit
-8407eef it synthesized ``gdv_top`` (127 s) and ``gdv_drain`` (1 s) and passed the same three checks, in 14 s, 2 s and
-12 s after a build of the harness of 76 s, with the same drain figures. The engine was not part of these two runs.

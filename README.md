@@ -138,20 +138,22 @@ gate-level runs in full.
 | Drain of an idle bridge: cycles from trigger to acknowledge and to done | no target | 4 and 250 cycles | `make test` (drain_idle) |
 | Memory W utilization with mirroring on, four hosts on disjoint blocks, fabric and partner B after 300-800 ns | at least 92% over 200,000 cycles | 100.00%, link W 100.00%, MIRROR_HELD 0 | `make test` (perf_mirror_throughput) |
 | Throughput of hosts 1-3 with mirroring on and host 0's link B held 50 us | lose at most 5% | gain 31.2% each | `make test` (perf_mirror_isolation) |
-| Lines and branches of `rtl/`, the drain sequencer and the engine included | at least 90% each | 99.2% of lines, 98.8% of branches (the engine 100% of both), all 104 cover points and 143 cover properties reached, no waiver | `make coverage` |
+| Lines and branches of `rtl/`, the drain sequencer and the engine included | at least 90% each | 99.5% of lines, 99.0% of branches (the engine 100% of both), all 106 cover points and 144 cover properties reached, no waiver | `make coverage` |
 | Mutant rows killed or proved equivalent | every row | 48 killed, 4 proved equivalent, none waived (12 rows in the engine) | `make mutants`, `make mutant-equiv` |
 | Proofs at 2 hosts, 2 groups, 8 trackers (the engine at 2 IDs, 8 table entries, 4 ring slots) | pass | bridge: 7 unbounded, 1 bounded (depth 8), the quiesce among them; drain sequencer: 2 unbounded; engine: 4 unbounded (B order, OKAY rule, owed count, overlap, answer bound); all pass | `make formal` |
-| Protocol models | no error, no deadlock | flush and ordering-point models pass (release 1.0); the quiesce model passes, 7.7 million states; the mirroring completion model passes, 7.5 million states, and the overlap model, 230,000 states | `make model` |
-| Worst setup slack at 1,876 ps, ASAP7 slow corner, after synthesis | no negative slack, 190 ps aimed for | bridge: -16.7 ps on 16 endpoints (+1 ps by the layout estimate), 513 endpoints under 190 ps; sequencer: +143 ps, 2 under 190 ps; engine: +70.5 ps, 4 under 190 ps | `make synth` |
-| Cells and area including RAM macros | none | bridge: 571,505 cells, 98,945 um2; sequencer: 7,308 cells, 1,135 um2; engine: 166,209 cells, 26,506 um2 | `make synth` |
-| Layout at WC and BC, the bridge and the engine unit by unit and the sequencer whole | every net routed, no router violation, no negative slack | all 12 pass (worst WC setup +8.5 ps, worst BC hold +14.8 ps; engine units at least +127.6 ps and +22.0 ps); resp_route and outbound laid out at release 1.0, wr_tracker, flush and mem_sched at 1ccb099, the engine at 8407eef, with the same RTL | `make pnr` |
-| Routed netlist equal to the RTL | proved | all 12 proved | `make pnr` (`make equiv`) |
+| Protocol models | no error, no deadlock | the flush model passes with the clear mark, 12.2 million states; the ordering-point model passes (release 1.0); the quiesce model passes, 7.7 million states; the mirroring completion model passes, 7.5 million states, and the overlap model, 230,000 states | `make model` |
+| Worst setup slack at 1,876 ps, ASAP7 slow corner, after synthesis | no negative slack, 190 ps aimed for | bridge: +15.7 ps (+25 ps by the layout estimate), 557 endpoints under 190 ps; sequencer: +143 ps, 2 under 190 ps; engine: +70.5 ps, 4 under 190 ps | `make synth` |
+| Cells and area including RAM macros | none | bridge: 572,232 cells, 99,151 um2; sequencer: 7,308 cells, 1,135 um2; engine: 166,209 cells, 26,506 um2 | `make synth` |
+| Layout at WC and BC, the bridge and the engine unit by unit and the sequencer whole | every net routed, no router violation, no negative slack | all 12 pass (worst WC setup +8.5 ps, worst BC hold +14.8 ps; engine units at least +127.6 ps and +22.0 ps); host_ingress, flush and outbound laid out on this revision, regs at d9915e8, wr_tracker and mem_sched at 1ccb099, resp_route at release 1.0, the engine at 8407eef, with the same RTL | `make pnr` |
+| Routed netlist equal to the RTL | proved | all 12 proved, the three units laid out on this revision among them | `make pnr` (`make equiv`) |
 | Synthesized bridge, sequencer and engine at gate level | flush_record, drain_load and mirror_smoke pass, control outputs known after reset | all four pass | `make pnr` (`make gate`) |
 
-This revision is release 1.2: the bridge and the drain sequencer of release 1.1 with the synchronous mirroring engine
-on the memory path. The CI targets were run on this revision on a clean clone with an empty home folder. `make synth`,
-`make pnr` for the engine's four units (with `make equiv` and `make gate`) and the equivalence proof of mutant row 51
-were run on the engine's present RTL, and the two mirroring models with the Makefile's commands on three threads. The
-bridge's and the sequencer's layouts, the other protocol models and the proofs of mutant rows 02, 30 and 45 were run
-for earlier revisions, and the RTL, lines and rules they check have not changed since. doc/known_issues.rst lists the
-one missed target, the negative setup slack of the bridge after synthesis, and the weaknesses that remain.
+This revision is release 1.2 with four mends of the bridge: work accepted before a link-down but still in its
+window lookup, window enables while a request waits before its lookup, firmware accesses to a host that were not
+issued when its link fell, and a GRP_ERR clear that waits in the host's stream while an error arrives. The CI targets
+were run on this revision on a clean clone with an empty home folder. `make synth`, the layout of the three units whose
+RTL changed (with `make equiv`), `make gate`, the flush protocol model and the equivalence proofs of mutant rows 02 and 30 were run on its RTL, the model with the
+Makefile's commands on three threads. The other layouts, protocol models and mutant equivalence proofs were run for
+earlier revisions, and the RTL, lines and rules they check have not changed since. doc/known_issues.rst lists the
+synthesis margin that misses its aim, the media scrub-and-repair engine, which is not yet built, and the weaknesses
+that remain.
