@@ -1075,13 +1075,14 @@ From the fall cycle, every transfer on host h's inbound slave completes with SLV
 progress included. A request whose address handshake came before the fall cycle is accepted work, however late its
 window lookup ends, even after the rise, and follows the rules below. Only a request whose address handshake falls in
 the link-down, from the fall cycle to the rise cycle, is discarded with no side effect. A refused access whose lookup
-ends in the fall cycle or later, accepted work included, pushes no fault record and is not counted in FAULT_CNT. Reads
-that were accepted before the fall and have not started on R are answered at once with SLVERR beats and zero data in AXI
-order, and a read already started on R finishes with SLVERR beats. A beat that is already presented on R when the link
-falls keeps its value until it is accepted, as AXI requires, and every later beat carries SLVERR and zero data. A write
-whose last W beat was accepted before the fall keeps its OKAY B and goes to memory. A write whose last W beat was not
-accepted before the fall is dropped. It never reaches memory, and if it is persistent it sets its epoch's error bit and
-GRP_ERR, so the first flush that covers it reports error even if the new driver clears GRP_ERR first.
+ends in the fall cycle or later pushes no fault record and is not counted in FAULT_CNT, unless its address handshake
+came after the rise cycle. Reads that were accepted before the fall and have not started on R are answered at once with
+SLVERR beats and zero data in AXI order, and a read already started on R finishes with SLVERR beats. A beat that is
+already presented on R when the link falls keeps its value until it is accepted, as AXI requires, and every later beat
+carries SLVERR and zero data. A write whose last W beat was accepted before the fall keeps its OKAY B and goes to
+memory. A write whose last W beat was not accepted before the fall is dropped. It never reaches memory, and if it is
+persistent it sets its epoch's error bit and GRP_ERR, so the first flush that covers it reports error even if the new
+driver clears GRP_ERR first.
 
 Pending flushes of host h still complete in order, and their sequence numbers stay used, but they write no record and
 send no message. A held FLUSH_SYNC is answered with SLVERR. Register writes follow the rules for writes above. Register
