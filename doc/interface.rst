@@ -738,7 +738,8 @@ host's stream does not count as pending. Flushes requested before the clear ther
 memory B is handshaken on the memory port in the cycle of the clear's W handshake or later, and before the clear is
 applied, sets an error-after-clear bit of the group, and applying the clear loads GRP_ERR from that bit instead of
 clearing it. Such an error therefore survives the clear, however long the clear waits in the host's stream or at the
-ordering point.
+ordering point. A write dropped at a link-down counts as such an error for a clear whose W handshake came before the
+fall. Whether it survives a clear written after the rise is free.
 
 While a clear is pending, a second clear with the same sequence number, with no flush requested in between, restarts the
 error-after-clear bit from the errors since its own W handshake. A second clear with a later sequence number is ignored,
@@ -1081,8 +1082,9 @@ SLVERR beats and zero data in AXI order, and a read already started on R finishe
 already presented on R when the link falls keeps its value until it is accepted, as AXI requires, and every later beat
 carries SLVERR and zero data. A write whose last W beat was accepted before the fall keeps its OKAY B and goes to
 memory. A write whose last W beat was not accepted before the fall is dropped. It never reaches memory, and if it is
-persistent it sets its epoch's error bit and GRP_ERR, so the first flush that covers it reports error even if the new
-driver clears GRP_ERR first.
+persistent it sets its epoch's error bit and GRP_ERR once its remaining W beats have been taken and every earlier write
+of the host has retired, so whether a flush of an earlier epoch that completes after the fall reports error is free. The
+first flush that covers the dropped write reports error even if the new driver clears GRP_ERR first.
 
 Pending flushes of host h still complete in order, and their sequence numbers stay used, but they write no record and
 send no message. A held FLUSH_SYNC is answered with SLVERR. Register writes follow the rules for writes above. Register

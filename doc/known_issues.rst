@@ -145,6 +145,12 @@ Weaknesses
        on a host's outbound master in the fall cycle. It accepts the first handshake on each channel after the fall
        as one presented by then. ``fw_link_queued`` and ``fw_link_lookup`` check the exact outcome of their cases
        themselves.
+   * - A dropped write's GRP_ERR in the model
+     - The reference model takes the cycle in which a write dropped at a link-down sets GRP_ERR as any cycle from the
+       fall on, so it never requires GRP_ERR to read 1, or a later flush to report error, because of a drop. It
+       checks the drop through the epoch's error bit of the first flush that covers it. ``link_lookup_write`` checks
+       that GRP_ERR reads 1 after the rise. No test checks that a clear whose W handshake came before the fall keeps
+       the drop.
    * - Flush latency after the fabric's B
      - The engine adds three cycles to the B, so a FLUSH_SYNC read returns 12 cycles after the fabric's B of the last
        covered write (``perf_flush_latency``), while the bridge's target of 12 cycles is met with 9 cycles from the B
