@@ -210,16 +210,36 @@ std::string test_fw_link_lookup(TestRun& run) {
 
 enum class Blocker { registers, flushes, held_reads };
 
-// host 0, group 1, and the sequence numbers the group has handed out
+// host 0, group 1, the sequence numbers the group has handed out, and the memory writes that fail or whose B is
+// held
 struct ClearRig {
   uint32_t group_err() const { return reg::kGroupBase + reg::kGroupStride * kGroup + reg::kGroupErr; }
   uint32_t flush_req(uint32_t tag) const { return (uint32_t(kGroup) << 16) | (tag & 0xFFFF); }
+
+  // maps the windows, sets up the group and hooks the fabric's B to failing and held
+  std::string start(Env& env, int windows) {
+    map_windows(env, kHost, windows);
+    env.setup_group(kHost, kGroup, 0);
+    if (!env.error().empty()) return env.error();
+    env.scoreboard.persistent_errors_expected = true;
+    env.fabric->fail_b = [this](const MemWrite& write) { return write.addr == failing; };
+    env.fabric->hold_b = [this](const MemWrite& write) {
+      return std::find(held.begin(), held.end(), write.addr) != held.end();
+    };
+    return {};
+  }
+
+  std::string wait_record(Env& env, uint32_t flush) const {
+    if (!env.run_until([&] { return env.scoreboard.record_status(kHost, kGroup, flush) != 0; }, 2000))
+      return env.error().empty() ? "no record for flush " + std::to_string(flush) : env.error();
+    return {};
+  }
 
   static constexpr int kHost = 0;
   static constexpr int kGroup = 1;
   uint32_t issued = 0;
   uint64_t failing = ~uint64_t{0};
-  uint64_t holding = ~uint64_t{0};
+  std::vector<uint64_t> held;
 };
 
 std::string clear_behind(TestRun& run, Blocker blocker, int rounds) {
@@ -228,19 +248,16 @@ std::string clear_behind(TestRun& run, Blocker blocker, int rounds) {
   ClearRig rig;
   const int host = ClearRig::kHost;
   const int group = ClearRig::kGroup;
-  map_windows(env, host, 2);
-  env.setup_group(host, group, 0);
-  if (!env.error().empty()) return env.error();
-  env.scoreboard.persistent_errors_expected = true;
-  env.fabric->fail_b = [&](const MemWrite& write) { return write.addr == rig.failing; };
-  env.fabric->hold_b = [&](const MemWrite& write) { return write.addr == rig.holding; };
+  std::string result = rig.start(env, 2);
+  if (!result.empty()) return result;
 
   int wrong = 0;
   std::string first_wrong;
   for (int round = 0; round < rounds; ++round) {
     // W1 of the group fails on memory B, which is held until well after the clear's W beat
     const uint64_t offset = uint64_t(round) << 12;
-    rig.failing = rig.holding = window_xlat(host, group) + offset;
+    rig.failing = window_xlat(host, group) + offset;
+    rig.held = {rig.failing};
     std::vector<OpPtr> ops;
     ops.push_back(env.host_write(host, 1, window_base(host, group) + offset, random_bytes(env.random, 256)));
     ops.push_back(env.reg_write(host, reg::kFlushReq, rig.flush_req(++rig.issued)));
@@ -266,15 +283,15 @@ std::string clear_behind(TestRun& run, Blocker blocker, int rounds) {
     if (!env.run_until([&] { return clear->beats_sent == 1; }, 2000))
       return stuck(env, "GRP_ERR clear W beat not taken");
     env.run(150 + env.random.below(60));
-    rig.holding = ~uint64_t{0};
+    rig.held.clear();
     if (!env.run_until([&] { return all_done(ops) && env.idle(); }, 5000))
       return stuck(env, "traffic ahead of the FLUSH_SYNC did not drain");
 
     OpPtr sync = env.reg_read(host, reg::kFlushSync + 4 * group, 0x42);
     const uint32_t sequence = ++rig.issued;
     if (!env.wait_op(sync)) return env.error();
-    if (!env.run_until([&] { return env.scoreboard.record_status(host, group, sequence - 1) != 0; }, 2000))
-      return env.error().empty() ? "no record for flush " + std::to_string(sequence - 1) : env.error();
+    result = rig.wait_record(env, sequence - 1);
+    if (!result.empty()) return result;
     for (uint32_t flush = covering; flush < sequence; ++flush) {
       if (env.scoreboard.record_status(host, group, flush) != 2 && env.error().empty())
         return "round " + std::to_string(round) + ": flush " + std::to_string(flush) + " before the clear reports " +
@@ -313,15 +330,8 @@ std::string test_clear_error_before_w(TestRun& run) {
   ClearRig rig;
   const int host = ClearRig::kHost;
   const int group = ClearRig::kGroup;
-  map_windows(env, host, 5);
-  env.setup_group(host, group, 0);
-  if (!env.error().empty()) return env.error();
-  env.scoreboard.persistent_errors_expected = true;
-  std::vector<uint64_t> held;
-  env.fabric->fail_b = [&](const MemWrite& write) { return write.addr == rig.failing; };
-  env.fabric->hold_b = [&](const MemWrite& write) {
-    return std::find(held.begin(), held.end(), write.addr) != held.end();
-  };
+  std::string result = rig.start(env, 5);
+  if (!result.empty()) return result;
   auto sync_status = [&](const std::string& what) -> std::string {
     OpPtr sync = env.reg_read(host, reg::kFlushSync + 4 * group, 0x42);
     const uint32_t sequence = ++rig.issued;
@@ -338,7 +348,7 @@ std::string test_clear_error_before_w(TestRun& run) {
     const uint64_t offset = uint64_t(round) << 13;
     rig.failing = window_xlat(host, group) + offset;
     const uint64_t plain = window_xlat(host, 4) + offset;
-    held = {plain};
+    rig.held = {plain};
     OpPtr lost = env.host_write(host, 1, window_base(host, group) + offset, random_bytes(env.random, 256));
     env.reg_write(host, reg::kFlushReq, rig.flush_req(++rig.issued));
     if (!env.run_until([&] { return env.scoreboard.host_write_b_cycle(host, lost->record) != 0; }, 3000))
@@ -352,17 +362,17 @@ std::string test_clear_error_before_w(TestRun& run) {
     if (!env.run_until([&] { return clear->beats_sent == 1; }, 2000))
       return stuck(env, "GRP_ERR clear W beat not taken");
     env.run(100 + env.random.below(100));
-    held.clear();
+    rig.held.clear();
     if (!env.run_until([&] { return all_done(ops) && env.idle(); }, 5000))
       return stuck(env, "traffic ahead of the FLUSH_SYNC did not drain");
-    std::string result = sync_status("round " + std::to_string(round) + ", error before a queued clear");
+    result = sync_status("round " + std::to_string(round) + ", error before a queued clear");
     if (!result.empty()) return result;
 
     // W1 fails between two clears of sequence n + 1 while W0, behind it in the same epoch, holds flush n
     const uint64_t second = offset + 0x1000;
     const uint64_t keeper = window_xlat(host, group) + second + 0x800;
     rig.failing = window_xlat(host, group) + second;
-    held = {keeper, rig.failing};
+    rig.held = {keeper, rig.failing};
     std::vector<OpPtr> pair;
     pair.push_back(env.host_write(host, 1, window_base(host, group) + second, random_bytes(env.random, 128)));
     pair.push_back(env.host_write(host, 1, window_base(host, group) + second + 0x800, random_bytes(env.random, 128)));
@@ -372,18 +382,18 @@ std::string test_clear_error_before_w(TestRun& run) {
     pair.push_back(first_clear);
     if (!env.run_until([&] { return first_clear->done; }, 2000)) return stuck(env, "first clear not answered");
     env.run(20);
-    held = {keeper};
+    rig.held = {keeper};
     if (!env.run_until([&] { return env.scoreboard.host_write_b_cycle(host, pair[0]->record) != 0; }, 3000))
       return stuck(env, "round " + std::to_string(round) + ": W1 got no memory B between the clears");
     env.run(20);
     pair.push_back(env.reg_write(host, rig.group_err(), 1));
     if (!env.run_until([&] { return pair.back()->done; }, 2000)) return stuck(env, "second clear not answered");
     env.run(20);
-    held.clear();
+    rig.held.clear();
     if (!env.run_until([&] { return all_done(pair) && env.idle(); }, 5000))
       return stuck(env, "flush held by W0 did not complete");
-    if (!env.run_until([&] { return env.scoreboard.record_status(host, group, held_flush) != 0; }, 2000))
-      return env.error().empty() ? "no record for flush " + std::to_string(held_flush) : env.error();
+    result = rig.wait_record(env, held_flush);
+    if (!result.empty()) return result;
     if (env.scoreboard.record_status(host, group, held_flush) != 2 && env.error().empty())
       return "round " + std::to_string(round) + ": flush " + std::to_string(held_flush) +
              " with a failed write reports " + std::to_string(env.scoreboard.record_status(host, group, held_flush));
